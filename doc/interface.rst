@@ -1,0 +1,741 @@
+Sampit-BB interface specification
+=================================
+
+Sampit-BB tracks up to 64 GNSS channels from one complex 4-bit sample stream.
+Everything runs on one clock of ten cycles a sample (384 MHz at 38.4 Msps).
+Samples are grouped into blocks of 512. While one block fills, each of the
+correlator engines correlates the previous block once for every running
+channel it owns. Correlator dumps go to one loop processor, which closes the
+code and carrier loops and writes NCO updates back to the engines. Measurement
+records leave on an AXI4-Stream port. The host programs the block over
+AXI4-Lite and hands each channel its code, code phase and Doppler.
+
+This document gives everything that is visible at the ports and registers, and
+the arithmetic that a reference model must reproduce bit for bit. Where a rule
+says "the order is free", the block may do either and a test must accept both.
+
+Ports and parameters
+--------------------
+
+.. list-table:: Parameters of ``spt_top``
+   :header-rows: 1
+
+   * - Name
+     - Default
+     - Meaning
+   * - ``NUM_ENGINES``
+     - 8
+     - Correlator engines, 1 to 8. Engine ``e`` owns channels ``8e`` to ``8e+7``.
+   * - ``VEVL_ENABLE``
+     - 1
+     - 0 removes the very-early and very-late correlators and the side-peak watchdog.
+   * - ``SECONDARY_ENABLE``
+     - 1
+     - 0 removes the secondary-code wipe-off and its code-RAM region.
+
+.. list-table:: Ports of ``spt_top``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - The only clock, 384 MHz nominal.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``sample_valid``
+     - in
+     - 1
+     - One input sample is presented in this cycle.
+   * - ``sample_i``, ``sample_q``
+     - in
+     - 4 each
+     - Two's complement codes ``v`` of the front end. The level is ``2v+1`` (odd, -15 to +15).
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 
+     - AXI4-Lite slave. ``awaddr`` and ``araddr`` are 20 bits, data is 32 bits, ``wstrb`` 4 bits, ``bresp`` and ``rresp`` 2 bits. ``awprot`` and ``arprot`` are accepted and ignored.
+   * - ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tdata``, ``m_axis_tlast``
+     - 
+     - 1, 1, 64, 1
+     - AXI4-Stream master of measurement records.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt cause is pending.
+
+Time base and input
+-------------------
+
+The sample counter is 64 bits wide. It counts samples accepted since reset. A
+sample is accepted in a cycle with ``sample_valid`` high while
+``CONTROL.INTAKE_EN`` is set. Sample number ``n`` belongs to block
+``floor(n/512)`` at offset ``n mod 512``. Inside the block, and in records,
+blocks are named by a 32-bit block tag (block number mod 2^32) and samples by a
+41-bit sample tag ``{block tag, offset}``. Two block tags are compared as
+serial numbers: ``a`` is before ``b`` when bit 31 of ``a - b`` is set.
+
+The front end must present at most one sample in any four consecutive cycles,
+and on average no more than one in ten. A block is handed to the engines when
+its 512th sample is accepted. If the next block is complete before an engine
+has finished the previous one, that engine has overrun (see `Errors`_).
+
+The intake also keeps the input power average used as the noise reference. For
+each block it forms ``bp``, the sum over the block's samples of
+``(2I+1)^2 + (2Q+1)^2``. For the first block after reset ``pa = bp * 256``.
+After that ``pa = pa + ((bp * 256 - pa) >>> 4)`` in signed arithmetic. The
+value ``pa`` of the block being correlated is carried in every dump as
+``power_ref`` (26 bits).
+
+Channel operation
+-----------------
+
+A channel is idle after reset. To run it, you write its configuration words,
+commit them, load its code RAM, write the handover words and issue START.
+
+Configuration generations
+   A COMMIT copies the channel's configuration words to the engine and to the
+   loop processor as a new generation (4 bits, incremented on every accepted
+   commit). The engine picks the generation up at the channel's next context
+   load and switches to it at the first dump after that load. Every dump
+   carries the generation its integration ran under, and the loop processor
+   uses the configuration of that generation. Both halves of a change therefore
+   govern the same integration, and the context load is the cut-off. A commit
+   stays busy (``STATUS.COMMIT_BUSY``) until the loop processor has processed
+   a dump of the new generation, or the channel is idle. While it is busy, a
+   further COMMIT is refused with cause BUSY, and writes to configuration
+   words return SLVERR and are ignored.
+
+Handover
+   START names a start block. The handover words give the channel's state at
+   the first sample of that block: code chip and fraction, code rate, carrier
+   phase and rate, the chip inside the epoch, the epoch count inside the
+   integration and the secondary-code index. The channel then uses the latest
+   committed configuration. START is refused with cause START_LATE unless the
+   start block is at least one block after the block being filled. START on a
+   running channel restarts it. The old session keeps running until the start
+   block, and none of its records are used.
+
+Sessions
+   Every accepted START, every STOP and every stop of a channel by an error
+   increments the channel's 8-bit session tag. Dumps, updates and markers carry
+   the tag, and the loop processor and the engine drop anything whose tag is
+   not the channel's current one.
+
+STOP
+   STOP is always accepted. The channel stops at its next context load.
+   Records of the stopped session in flight are dropped.
+
+Replica and correlation
+-----------------------
+
+The arithmetic below is exact. All rates and phases are unsigned unless marked
+signed, and every sum wraps at its width unless a clamp is stated.
+
+Per channel, the engine holds the NCO state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``phi``
+     - 32
+     - Carrier phase, cycles times 2^32.
+   * - ``cyc``
+     - 32 signed
+     - Whole carrier cycles since handover.
+   * - ``crate``
+     - 32 signed
+     - Carrier rate, cycles per sample times 2^32.
+   * - ``chip``
+     - 14
+     - Prompt chip index, ``0 <= chip < code_len``.
+   * - ``frac``
+     - 32
+     - Prompt chip fraction times 2^32.
+   * - ``rate``
+     - 32
+     - Code rate, chips per sample times 2^32 (below one chip a sample).
+   * - ``echip``
+     - 14
+     - Chip index inside the epoch, ``0 <= echip < epoch_len``.
+   * - ``ecount``
+     - 8
+     - Epoch index inside the integration, ``0 <= ecount < integ_epochs``.
+   * - ``sec``
+     - 11
+     - Secondary-code index, ``0 <= sec < max(sec_len, 1)``.
+
+It also holds the boundary flag, the seven accumulators with their saturation
+flags, the sample count of the running integration (``nsamp``, 24 bits,
+clamped at 2^24-1) and the correlated-sample count since handover
+(``ccount``, 32 bits, wrapping).
+
+For every sample ``n`` from the first sample of the start block on, the engine
+performs these steps in order.
+
+1. **Update.** If ``n`` is the first sample of a block and an NCO update for
+   this session names that block, ``crate`` and ``rate`` take the update's
+   values and the code step is applied (below).
+2. **Dump.** If the boundary flag is set, ``n`` is the epoch sample ``E``. A
+   dump record is emitted with the accumulators, flags and ``nsamp`` as they
+   stand, and the rates as they stand after step 1. The accumulators, flags and
+   ``nsamp`` are cleared and the boundary flag is cleared. If a configuration
+   generation was picked up at a context load before this sample, the channel
+   switches to it now, and the dump carries the old generation.
+3. **Marker.** If ``n`` is the measurement sample ``S``, a marker is emitted
+   after any dump of step 2, with ``chip``, ``frac``, ``sec``, ``phi``,
+   ``cyc``, both rates and ``ccount`` as they stand.
+4. **Correlate.** Sample ``n`` is correlated (below). ``nsamp`` and
+   ``ccount`` increment.
+5. **Advance.** ``phi`` adds ``crate``. When the unsigned 33-bit sum
+   ``phi + (crate mod 2^32)`` carries and ``crate >= 0``, ``cyc`` increments.
+   When it does not carry and ``crate < 0``, ``cyc`` decrements. ``frac`` adds
+   ``rate``. On a carry, ``chip`` increments and wraps to 0 at ``code_len``.
+   On that wrap ``sec`` increments and wraps at ``sec_len`` (it stays 0 when
+   ``sec_len`` is 0). On the same carry ``echip`` increments and wraps to 0 at
+   ``epoch_len``. On that wrap ``ecount`` increments and wraps to 0 at
+   ``integ_epochs``. On that wrap the boundary flag is set.
+
+An integration must span at least 1,024 samples. The host is responsible for
+this, because it depends on the code rate. Integrations of 1 to 20 ms are the
+normal use, and shorter codes are allowed for tests.
+
+The start sample itself never dumps, so the first dump after a handover holds
+a partial integration. A code step ``s`` (34 bits signed, chips times 2^32)
+forms ``t = frac + s`` and ``d = floor(t / 2^32)`` (-2 to +2). ``frac`` becomes
+``t mod 2^32``, ``chip`` becomes ``(chip + d) mod code_len`` and ``echip``
+becomes ``(echip + d) mod epoch_len``. ``sec`` moves by one when ``chip``
+wraps. ``ecount`` is unchanged, and no dump is caused by a step.
+
+Carrier wipe-off
+   The table index is ``k = phi[31:28]``. The table holds odd levels near
+   ``7 cos`` and ``7 sin`` of ``2 pi (k + 0.5) / 16``:
+
+   ====  =====================================================
+   k     0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
+   ====  =====================================================
+   cos   7 5 3 1 -1 -3 -5 -7 -7 -5 -3 -1 1 3 5 7
+   sin   1 3 5 7 7 5 3 1 -1 -3 -5 -7 -7 -5 -3 -1
+   ====  =====================================================
+
+   With input levels ``x_i = 2I+1`` and ``x_q = 2Q+1``, the wiped sample is
+   ``y_i = x_i cos + x_q sin`` and ``y_q = x_q cos - x_i sin``. Each part is at
+   most 120 in magnitude.
+
+Replica positions
+   Each replica is the prompt position plus an offset ``o`` in chips times
+   2^32: early ``+hs``, late ``-hs``, prompt 0, very early ``+v``, very late
+   ``-v``. ``hs`` is ``SPACING`` (half the early-late spacing). ``v`` is
+   ``floor(2^32/M)`` for sine-BOC (0x8000_0000, 0x4000_0000, 0x2AAA_AAAA,
+   0x2000_0000, 0x1999_9999, 0x1555_5555 for M = 2 to 12) and 0x8000_0000 for
+   BPSK-R. For each replica ``t = frac + o`` (signed), ``d = floor(t/2^32)``
+   (-1, 0 or +1), the replica fraction is ``f_r = t mod 2^32`` and its chip is
+   ``(chip + d) mod code_len``. Its secondary index is ``sec`` moved by one in
+   the direction of a wrap of ``chip + d`` past either end of the code.
+
+Chip values
+   Code bit ``c`` of chip ``j`` is bit ``j mod 32`` of code-RAM word
+   ``floor(j/32)`` of the channel. Secondary bit ``i`` is bit ``i mod 32`` of
+   word ``320 + floor(i/32)``. The replica bit is the code bit XOR the
+   secondary bit (the secondary bit is 0 when ``sec_len`` is 0 or the build
+   has no secondary code). Bit 0 is level +1 and bit 1 is level -1.
+
+Gates
+   For sine-BOC with ``M = 2m/n`` the sub-chip index of a replica is
+   ``u = (f_r * M) >> 32``. Integrator 1 of early and late (E1, L1) is open when
+   ``u = 0`` and integrator 2 (E2, L2) when ``u = M-1``. E1, E2, L1 and L2 use
+   the bare chip level. P, VE and VL multiply the chip level by the sine-phased
+   subcarrier, +1 when ``u`` is even and -1 when odd. For BPSK-R, E1 and L1 are
+   open on every sample, E2 and L2 never, and P, VE and VL use the bare chip
+   level.
+
+Accumulation
+   Each of the seven complex accumulators adds ``gate * level * y`` per part.
+   Each part is 28 bits signed and clamps to [-2^27, 2^27-1]. The accumulator's
+   saturation flag is set when either part would leave that range. At full
+   scale a part grows by at most 120 a sample, so no integration shorter than
+   1,118,482 samples (29.1 ms) can saturate. Integrations of 20 ms or less
+   never saturate, and the clamp guards longer ones.
+
+Build without VE/VL
+   With ``VEVL_ENABLE = 0`` the VE and VL accumulators and flags read zero.
+
+Engine schedule
+---------------
+
+When block ``b`` is handed over, each engine runs one slot for each running
+channel in slot order, skipping idle channels. A slot loads the channel's
+context, correlates the 512 samples of block ``b`` one a cycle and writes the
+context back. A slot takes at most 528 cycles, so eight slots take at most
+4,224 of the block's 5,120 cycles.
+
+At the context load, the engine takes from the channel's mailboxes, in this
+order: a START whose start block is ``b`` (the context is then initialized
+from the handover and the latest configuration), an NCO update for the
+context's session naming block ``b``, and a newly committed generation. An
+update whose session is not the context's is discarded. Mailboxes are read
+after block ``b`` has been handed over, never at an earlier prefetch, so an
+update written at any time before block ``b`` is handed over takes effect.
+
+Loop processor
+--------------
+
+The loop processor takes dumps and markers from the engines, one engine at a
+time in round-robin order, so each channel's records stay in order. It accepts
+a record every 16 cycles or better and never waits on its outputs. A record
+whose session is not the channel's current session, or whose channel is idle,
+is dropped without any output.
+
+For each dump of a BPSK-R channel it performs the steps below with the
+configuration of the dump's generation, and then emits one NCO update and one
+status update.
+
+CORDIC
+   A magnitude and angle of a complex value ``(a, b)`` (28 bits signed each)
+   come from 16 iterations of vectoring CORDIC on 32-bit signed values. If
+   ``a < 0`` then ``x = -4a``, ``y = -4b`` and ``z = 0x8000``, otherwise
+   ``x = 4a``, ``y = 4b`` and ``z = 0``. For ``i = 0`` to 15, if ``y >= 0``
+   then ``x, y, z = x + (y >>> i), y - (x >>> i), z + A_i``, otherwise
+   ``x, y, z = x - (y >>> i), y + (x >>> i), z - A_i`` (all right-hand values
+   are the old ones, ``z`` wraps at 16 bits). ``A_i`` is ``atan(2^-i)`` in
+   units of 2^-16 cycle, rounded to nearest: 8192, 4836, 2555, 1297, 651,
+   326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0. The magnitude is ``x >>> 2``
+   (30 bits, about 1.6468 times the true magnitude) and the angle is ``z``
+   (16 bits signed, cycles times 2^16).
+
+Code discriminator
+   With ``e = |E1|`` and ``l = |L1|`` from the CORDIC, ``num = e - l`` and
+   ``den = e + l``. The discriminator ``D`` (16 bits signed) is 0 when ``den``
+   is 0, and otherwise ``sign(num) * min(floor(|num| * 2^15 / den), 32767)``.
+   This is early-minus-late power normalized by the square of the early-plus-
+   late envelope, since ``(e^2 - l^2) / (e + l)^2 = (e - l) / (e + l)``. The
+   quotient comes from a shift-subtract divider.
+
+Carrier discriminators
+   ``theta`` is the angle of P. For a pilot channel (``MODE.PILOT = 1``) the
+   phase error is ``pe = theta``. For a data channel it is the Costas form
+   ``pe = w(theta)``, where ``w(a)`` subtracts 32768 when ``a >= 16384`` and
+   adds 32768 when ``a < -16384``. The frequency error is ``fe = 0`` on the
+   first dump of a session. After that ``fe = theta - theta_prev`` (16-bit
+   wrap) for a pilot channel and ``w(theta - theta_prev)`` for a data channel,
+   where ``theta_prev`` is the previous dump's ``theta``.
+
+Monitor
+   See `Lock monitor`_. The monitor runs before the filters, because its
+   carrier-lock result selects the coefficient set.
+
+Filters
+   A coefficient word holds a 16-bit mantissa ``m`` and a 5-bit shift ``s``.
+   A term is ``T(c, x) = (m * x) << s`` in 64-bit signed arithmetic, with ``x``
+   one of the 16-bit signed errors. The tracking set (``COEF_TRACK``) is used
+   while the channel has carrier lock, and the wide set (``COEF_WIDE``)
+   otherwise. The states ``w1``, ``w2`` and ``dll`` are 64 bits signed. On the
+   first dump of a session ``w1 = carrier_rate << 24`` (the rate in the dump),
+   and ``w2`` and ``dll`` are 0. Then, in order:
+
+   #. ``w2 = w2 + T(PLL_K3, pe) + T(FLL_K2, fe)``
+   #. ``w1 = w1 + w2 + T(PLL_K2, pe) + T(FLL_K1, fe)``
+   #. ``crate = (w1 + T(PLL_K1, pe)) >>> 24``, low 32 bits
+   #. ``aid = (crate * AID.SCALE) >>> 24``, low 32 bits (signed times unsigned 16 bits)
+   #. ``dll = dll + T(DLL_K2, D)``
+   #. ``rate = CODE_NOMINAL + aid + ((dll + T(DLL_K1, D)) >>> 24)``, low 32 bits
+
+NCO update
+   The update carries the channel's slot and session, ``crate``, ``rate``, a
+   code step of 0 for BPSK-R, and the apply block ``floor(E/512) + 2``, which
+   is the block tag of ``E`` plus 2. The engine applies it at the first sample
+   of that block, 513 to 1,024 samples after ``E``.
+
+Lock monitor
+------------
+
+The monitor keeps, per channel, the average prompt power, the phase-lock
+indicator and the lock counters. Every test is referenced to a noise floor
+computed from the input power, so pure noise does not look like a signal.
+
+#. ``pw = |P|^2`` from the CORDIC magnitude (60 bits).
+#. ``nf = (nsamp * power_ref * 114) >> 17``. The factor 114 is the mean of
+   ``cos^2 + sin^2`` over the carrier table (42) times the CORDIC gain squared
+   (2.7118), rounded.
+#. ``pp = pw`` on the first dump of a session, otherwise
+   ``pp = pp + ((pw - pp) >>> MON0.AVG_SHIFT)`` (64 bits signed).
+#. The signal is present when ``16 * pp > MON0.SIG_THR * nf``.
+#. Code lock. A present dump clears the absence count and increments the
+   presence count (saturating at 255). An absent dump does the opposite. Code
+   lock is set when the presence count reaches ``MON0.LOCK_ON`` and cleared
+   when the absence count reaches ``MON0.LOCK_OFF``.
+#. Phase-lock indicator. ``pli = |pe| << 8`` on the first dump of a session,
+   otherwise ``pli = pli + (((|pe| << 8) - pli) >>> MON0.AVG_SHIFT)`` (24 bits).
+   A dump is phase-good when code lock is set and ``pli < MON1.PLI_THR << 8``.
+   Carrier lock counts phase-good dumps with its own presence and absence
+   counts and the same two limits, and is cleared at once when code lock is
+   cleared.
+#. C/N0. With ``sig = pp - nf``, C/N0 is 0 when ``sig <= 0`` or ``nf = 0``.
+   Otherwise, with ``L(x) = 256 e + f`` where ``e`` is the position of the
+   leading one of ``x`` and ``f`` the eight bits below it (zero-filled),
+   ``q = L(sig) - L(nf) + L(38400000) - L(nsamp)`` and
+   ``cn0 = clamp((q * 771) >>> 8, 0, 65535)`` in dB-Hz times 256.
+
+For BPSK-R the PCF energy test and the side-peak watchdog are bypassed, and
+code lock rests on signal presence alone.
+
+A sine-BOC channel adds the PCF energy test and the VE/VL watchdog. Its
+measurement records are held until the monitor has evaluated the dumps that
+follow the measurement sample, so that a side-peak lock can never leave
+unflagged. Sine-BOC tracking, recovery and these two tests are not built in
+this release (see the known-issues list in the README).
+
+Measurements
+------------
+
+``MEAS_PERIOD`` (samples, at least 512) and ``MEAS_FIRST`` define the
+measurement samples ``S_k = MEAS_FIRST + k * MEAS_PERIOD``. Writing 1 to
+``MEAS_CONTROL.ENABLE`` starts the sequence at ``MEAS_FIRST``. When a block is
+handed over, every engine takes the current ``S`` for that block, and if ``S``
+lies in that block or before it, the sequence advances by one period. An ``S``
+in a block that has already been handed over is skipped without records.
+
+Each running channel emits a marker at ``S`` (step 3 above). The loop
+processor completes the marker with the channel's C/N0 and flags as they
+stand after every earlier dump of the channel, and writes the record to the
+record FIFO. The FIFO holds at least 64 records. A record that finds no room
+is dropped whole, ``RECORD_DROPS`` increments, ``IRQ_STATUS.RECORD_LOSS`` is
+set, and the next record written carries ``FLAG_RECORD_LOSS``.
+
+A record is five 64-bit beats, with ``tlast`` on the fifth. Records of one
+channel leave in sample order. The order between channels is free.
+
+.. list-table:: Measurement record
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 63:60, 59:54, 53:46, 45:42, 40:0
+     - type (1), channel, session, generation, sample tag of ``S``
+   * - 1
+     - 56:46, 45:32, 31:0
+     - ``sec``, ``chip``, ``frac``
+   * - 2
+     - 63:32, 31:0
+     - ``cyc``, ``phi``
+   * - 3
+     - 63:32, 31:0
+     - ``rate``, ``crate``
+   * - 4
+     - 63:48, 47:32, 31:0
+     - flags, C/N0, ``ccount``
+
+Unlisted bits are 0. The flags are: bit 0 code lock, 1 carrier lock, 2
+side peak, 3 cycle slip, 4 saturation in any dump of the channel since its
+previous record, 5 recovery in progress, 6 pilot channel, 7 record loss, and
+bits 15:8 the current kappa (Q0.8, 0 for BPSK-R).
+
+Registers
+---------
+
+Addresses are byte addresses on AXI4-Lite. Global registers are at 0x00000,
+channel ``c`` has a 128-byte window at ``0x01000 + 0x80 c``, and its code RAM
+is at ``0x40000 + 0x800 c``.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - VERSION
+     - RO
+     - 0x0001_0000
+     - Design version.
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [7:0] NUM_ENGINES, [8] VEVL_ENABLE, [9] SECONDARY_ENABLE.
+   * - 0x008
+     - CONTROL
+     - RW
+     - 0
+     - [0] INTAKE_EN, [1] PARITY_INJECT (host writes to code RAM and channel words store inverted parity).
+   * - 0x010
+     - SAMPLE_COUNT_LO
+     - RW
+     - 0
+     - Sample counter bits 31:0. A read latches bits 63:32 for the next read of SAMPLE_COUNT_HI. Writable only while INTAKE_EN is 0.
+   * - 0x014
+     - SAMPLE_COUNT_HI
+     - RW
+     - 0
+     - Bits 63:32, as latched. Writable only while INTAKE_EN is 0.
+   * - 0x018
+     - FILL_BLOCK
+     - RO
+     - 0
+     - Block tag of the block being filled.
+   * - 0x020
+     - MEAS_PERIOD
+     - RW
+     - 0
+     - Samples between measurements. Values 1 to 511 return SLVERR and are ignored.
+   * - 0x024, 0x028
+     - MEAS_FIRST_LO, MEAS_FIRST_HI
+     - RW
+     - 0
+     - First measurement sample.
+   * - 0x02C
+     - MEAS_CONTROL
+     - RW
+     - 0
+     - [0] ENABLE. Writing 1 restarts the sequence at MEAS_FIRST.
+   * - 0x030
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] CHANNEL (read-only OR of CHAN_EVENT), [1] PARITY, [2] OVERRUN, [3] RECORD_LOSS, [4] REFUSED.
+   * - 0x034
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as IRQ_STATUS.
+   * - 0x038, 0x03C
+     - CHAN_EVENT_LO, CHAN_EVENT_HI
+     - W1C
+     - 0
+     - One bit a channel, set when the channel goes idle for any reason but STOP.
+   * - 0x040
+     - RECORD_DROPS
+     - RO
+     - 0
+     - Dropped records, saturating.
+   * - 0x044
+     - REFUSAL
+     - RO
+     - 0
+     - [5:0] channel and [11:8] cause of the last refused command.
+
+.. list-table:: Channel registers (offset inside the channel window)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - MODE
+     - RW cfg
+     - [0] BOC, [1] PILOT, [7:4] M.
+   * - 0x04
+     - CODE
+     - RW cfg
+     - [13:0] CODE_LEN, [29:16] EPOCH_LEN (chips).
+   * - 0x08
+     - INTEG
+     - RW cfg
+     - [7:0] INTEG_EPOCHS, [15:8] EPOCHS_PER_CODE, [27:16] SEC_LEN.
+   * - 0x0C
+     - SPACING
+     - RW cfg
+     - Half the early-late spacing, chips times 2^32.
+   * - 0x10
+     - CODE_NOMINAL
+     - RW cfg
+     - Nominal code rate, chips per sample times 2^32.
+   * - 0x14
+     - AID
+     - RW cfg
+     - [15:0] SCALE, code rate per carrier rate times 2^24.
+   * - 0x18
+     - KAPPA
+     - RW cfg
+     - [7:0] PULL, [15:8] TRACK, [23:16] STEP, each Q0.8.
+   * - 0x1C
+     - MON0
+     - RW cfg
+     - [7:0] SIG_THR (Q4.4), [11:8] AVG_SHIFT, [23:16] LOCK_ON, [31:24] LOCK_OFF.
+   * - 0x20
+     - MON1
+     - RW cfg
+     - [15:0] PLI_THR (cycles times 2^16).
+   * - 0x24 to 0x3C
+     - COEF_TRACK
+     - RW cfg
+     - Seven coefficient words, in order DLL_K1, DLL_K2, PLL_K1, PLL_K2, PLL_K3, FLL_K1, FLL_K2. Each is [15:0] mantissa, [20:16] shift.
+   * - 0x40 to 0x58
+     - COEF_WIDE
+     - RW cfg
+     - The wide set, same layout.
+   * - 0x5C
+     - LOCK_STATUS
+     - RO
+     - [0] code lock, [1] carrier lock, [2] side peak, [3] recovery, [31:16] C/N0, as of the last processed dump.
+   * - 0x60
+     - HO_START
+     - RW
+     - Start block tag.
+   * - 0x64
+     - HO_CHIP
+     - RW
+     - [13:0] chip, [29:16] echip.
+   * - 0x68
+     - HO_FRAC
+     - RW
+     - Chip fraction.
+   * - 0x6C
+     - HO_CODE_RATE
+     - RW
+     - Code rate.
+   * - 0x70
+     - HO_PHASE
+     - RW
+     - Carrier phase.
+   * - 0x74
+     - HO_CARRIER_RATE
+     - RW
+     - Carrier rate (signed).
+   * - 0x78
+     - HO_COUNTS
+     - RW
+     - [7:0] ecount, [26:16] sec.
+   * - 0x7C
+     - COMMAND / STATUS
+     - W / RO
+     - Write [1:0]: 1 COMMIT, 2 START, 3 STOP (acted on only with ``wstrb[0]`` set). Read: [0] RUNNING, [1] COMMIT_BUSY, [7:4] last cause, [11:8] committed generation, [23:16] session.
+
+Channel words marked "cfg" and the handover words are kept in a RAM with
+parity. Their contents are undefined after reset, so you must write every
+one of them before the first COMMIT and START. Reserved bits read back as
+written.
+
+A COMMIT is refused with cause CONFIG when any of these holds: BOC is set and
+M is not even from 2 to 12; CODE_LEN is 0 or above 10,230; EPOCH_LEN is 0;
+EPOCHS_PER_CODE times EPOCH_LEN differs from CODE_LEN; INTEG_EPOCHS is 0;
+SEC_LEN is above 2,048, or not 0 in a build without the secondary code;
+SPACING is 0x8000_0000 or more; for sine-BOC, PULL or TRACK kappa
+``k`` gives ``M * SPACING * (512 - k) >= 2^32 * (256 - k)`` (Delta outside the
+PCF main peak); or the channel is running and CODE, bits 27:8 of INTEG, or
+bits 0 and 7:4 of MODE differ from the running configuration. It is refused
+with cause PARITY when a word it reads has a parity error.
+
+A START is refused with cause CONFIG when no configuration has been committed
+since reset, or when a handover field is out of range (chip at or above
+CODE_LEN, echip at or above EPOCH_LEN, ecount at or above INTEG_EPOCHS, sec at
+or above SEC_LEN when SEC_LEN is not 0, or not 0 when it is). It is refused
+with cause START_LATE as stated above, and with cause PARITY when a handover
+word has a parity error.
+
+Code RAM window
+   Word ``j`` of channel ``c`` is at ``0x40000 + 0x800 c + 4 j``. Words 0 to
+   319 hold the spreading code and words 320 to 383 the secondary code. Other
+   words, and words 320 to 383 in a build without the secondary code, return
+   SLVERR. A write must have all four strobes set, or it returns SLVERR and is
+   ignored. A read with a parity error returns the data with SLVERR.
+
+AXI4-Lite behaviour
+   The slave has one write and one read in progress at most. AW and W may
+   arrive in either order, and the write is performed once both are present.
+   A write response follows the write, and for COMMAND it follows the end of
+   the command's copy. When a read and a write are both ready in the same
+   cycle, the write is performed first and the read returns the new value.
+   Unmapped addresses return SLVERR, and reads of them return 0. Byte strobes
+   are honoured on every register except COMMAND and the code RAM window.
+
+Interrupts
+----------
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. Every cause is
+sticky until written with 1.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Channel
+     - Block
+     - Status and interrupt
+   * - PARITY on a state-RAM or code-RAM read for a running channel
+     - Goes idle. No dump is emitted for the corrupted integration.
+     - Other channels continue unchanged.
+     - STATUS cause PARITY, CHAN_EVENT, IRQ PARITY.
+   * - OVERRUN (next block complete while an engine is busy)
+     - Every running channel of that engine goes idle. The engine emits no record after it sees the overrun. Records already queued carry the old session and are dropped by the loop processor.
+     - The engine continues with the new block.
+     - STATUS cause OVERRUN, CHAN_EVENT, IRQ OVERRUN.
+   * - START_LATE, CONFIG, BUSY, PARITY on a command
+     - Unchanged. The command has no effect.
+     - None.
+     - STATUS cause, REFUSAL, IRQ REFUSED.
+   * - Record FIFO full
+     - Unchanged.
+     - The record is dropped.
+     - RECORD_DROPS, IRQ RECORD_LOSS, flag on the next record.
+   * - Unmapped address, partial code-RAM write, MEAS_PERIOD below 512, configuration write while busy
+     - Unchanged.
+     - Access ignored.
+     - SLVERR response.
+
+Reset
+-----
+
+``rst_n`` is synchronous. While it is low, ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``,
+``m_axis_tvalid`` and ``irq`` are low and samples are ignored. In the first
+cycle after it is released, the block accepts an AXI4-Lite transfer and a
+sample. Every channel is then idle, the sample counter is zero, every register
+holds its reset value, no generation is committed and all sessions are 0.
+Records that were in the FIFO are lost. RAM contents are undefined.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Host code-RAM write and an engine read of the same channel
+     - The engine has priority and the host waits for a free cycle. Whether the engine reads the old or the new word is free. You should stop a channel before rewriting its code. Rewriting one channel's code never disturbs the others.
+   * - COMMIT and a context load of the channel
+     - The context load is the cut-off. A commit that reaches the engine after the load takes effect at the first dump after the next load.
+   * - COMMIT and a dump in the same slot
+     - The dump ends the integration under the generation picked up at the slot's load, if any.
+   * - START and records of the old session in flight
+     - The old records are dropped. The old session runs until the start block.
+   * - STOP and an update in flight
+     - The update is dropped, in the loop processor or at the next context load.
+   * - MEAS_CONTROL write and a block hand-over in the same cycle
+     - The engines take the measurement sample that was current before the write.
+   * - Measurement marker and a dump of the same channel at the same sample
+     - The dump is processed first, and the record reflects it.
+   * - A read and a write of one register in the same cycle
+     - The write is performed first.
+
+Transactions
+------------
+
+A reference model is checked at three boundaries. Inside ``spt_top`` the
+interface instances ``dump_bus[e]`` (records from engine ``e``, a transfer is
+a cycle with ``valid`` and ``ready``), ``upd_bus[e]`` (updates to engine
+``e``, a transfer is a cycle with ``valid``) and the stream port carry them.
+Their fields are the structures ``dump_rec_t``, ``nco_upd_t`` and the record
+above, defined in ``spt_pkg``. A dump record carries the channel, session,
+generation, sample tag of ``E``, both rates, the seven accumulators, their
+flags, ``nsamp`` and ``power_ref``. A marker carries the channel, session,
+generation, sample tag of ``S``, the rates, ``chip``, ``frac``, ``phi``,
+``cyc``, ``sec`` and ``ccount``. Fields that do not belong to the kind of
+record are 0.
