@@ -1,0 +1,36 @@
+# Tool command lines of Sampit-BB: the only place, with tools/sim, that names
+# the tools. Included by the top-level Makefile, which gives TOP, the file
+# lists and the -GNAME=VALUE overrides (all four tools take -G in that form).
+# See tools/README.rst.
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+GATESYN   ?= gatesyn
+
+# RTL lint. Verilator: every -Wall warning fails; waivers go in rtl/lint.vlt.
+# slang: a second front end; its errors fail, its (default) warnings are shown.
+VERILATOR_LINT = $(VERILATOR) --lint-only --quiet -Wall --top-module $(TOP)
+SLANG_LINT     = $(SLANG) --quiet --top $(TOP)
+
+# Synthesis lint (elab): refuses latches, combinational loops, undriven and
+# multiply driven nets. Files of RAM macro models are read as trusted (--ours)
+# and every module they declare stays a black box.
+SYNTH_LINT   = $(GATESYN) lint --top $(TOP) --rules chip --no-latches
+SYNTH_MACROS = $(foreach f,$(1),--ours $(f)) \
+  $(foreach m,$(if $(1),$(shell sed -n 's/^[[:space:]]*module[[:space:]]\{1,\}\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(1))),--blackbox $(m))
+
+# One simulation of a test: tools/sim FILELIST TOP SEED [-GNAME=VALUE|+plusarg]...
+# (maps those words to the simulator poppy's options).
+SIM = tools/sim
+
+# Verilator build of the top-level testbench: shows that it compiles there.
+# Warnings are shown but do not stop it; no -march=native.
+VBUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(NPROC)
+
+# Tools that come preinstalled on the build machine; CI stops if one is missing.
+REQUIRED_TOOLS = poppy $(GATESYN) $(VERILATOR) $(SLANG)
+check-tools:
+	@missing=0; for t in $(REQUIRED_TOOLS); do \
+	  if command -v $$t >/dev/null; then echo "$$t: $$(command -v $$t)"; \
+	  else echo "ERROR: $$t is not on PATH" >&2; missing=1; fi; \
+	done; [ $$missing = 0 ]
