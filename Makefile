@@ -1,0 +1,69 @@
+# Sampit-BB build entry points; `make help` lists them.
+# Tool command lines live in tools/tools.mk. Run from the repository root.
+
+TOP      := spt_top
+RTL_F    := rtl/spt.f
+CHK_F    := rtl/spt_chk.f
+MODELS_F := rtl/spt_models.f
+WAIVERS  := rtl/lint.vlt
+TB_F     := dv/tb/tb_top.f
+TB_TOP   := tb_top
+BUILD    := build
+PYTHON   ?= python3
+NPROC    := $(shell nproc)
+
+# Every RTL check runs two builds: as delivered, and with both options removed.
+BUILDS        := default noopt
+PARAMS_default :=
+PARAMS_noopt   := -GVEVL_ENABLE=0 -GSECONDARY_ENABLE=0
+
+include tools/tools.mk
+
+# Paths named in file lists (option lines skipped)
+listed = $(shell grep -hv '^[[:space:]]*[-+]' $(1) /dev/null)
+
+.DEFAULT_GOAL := help
+.PHONY: help lint elab test vbuild clean check-files check-tools \
+        $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "make lint    Verilator -Wall and slang on the RTL, both builds (waivers: $(WAIVERS))"
+	@echo "make elab    synthesis lint of $(RTL_F), both builds: no latches, loops, undriven or multiply driven nets"
+	@echo "make test    every test of dv/tests/tests.list; TEST_ARGS='-j N --timeout S NAME...'"
+	@echo "make vbuild  Verilator build of the testbench $(TB_F) (top $(TB_TOP))"
+	@echo "make clean   remove $(BUILD)/"
+	@echo "Builds: default, and noopt ($(PARAMS_noopt)); lint-noopt etc. run one."
+
+# Every file list and every file it names must exist, and $(RTL_F) must hold $(TOP).
+check-files:
+	@for l in $(RTL_F) $(CHK_F) $(MODELS_F); do \
+	  [ -f $$l ] || { echo "ERROR: missing file list $$l"; exit 1; }; \
+	  for f in $$(grep -v '^[[:space:]]*[-+]' $$l); do \
+	    [ -f $$f ] || { echo "ERROR: missing file $$f (named in $$l)"; exit 1; }; \
+	  done; \
+	done
+	@grep -qsE '^\s*module\s+$(TOP)\b' $(call listed,$(RTL_F)) /dev/null || \
+	  { echo "ERROR: missing top: no file of $(RTL_F) declares module $(TOP) (rtl/$(TOP).sv not written or not listed)"; exit 1; }
+
+lint: $(addprefix lint-,$(BUILDS))
+$(addprefix lint-,$(BUILDS)): lint-%: check-files
+	@echo "== lint ($*): verilator"
+	$(VERILATOR_LINT) $(PARAMS_$*) $(WAIVERS) -f $(RTL_F) -f $(MODELS_F) -f $(CHK_F)
+	@echo "== lint ($*): slang"
+	$(SLANG_LINT) $(PARAMS_$*) -f $(RTL_F) -f $(MODELS_F) -f $(CHK_F)
+
+elab: $(addprefix elab-,$(BUILDS))
+$(addprefix elab-,$(BUILDS)): elab-%: check-files
+	@echo "== elab ($*): synthesis lint"
+	$(SYNTH_LINT) $(PARAMS_$*) $(call SYNTH_MACROS,$(call listed,$(MODELS_F))) -f $(RTL_F)
+
+test:
+	$(PYTHON) dv/run_tests.py --sim '$(SIM)' --logdir $(BUILD)/test $(TEST_ARGS)
+
+vbuild: check-files
+	@[ -f $(TB_F) ] || { echo "ERROR: missing file $(TB_F) (top-level testbench list)"; exit 1; }
+	@mkdir -p $(BUILD)/vbuild
+	$(VBUILD) --top-module $(TB_TOP) -Mdir $(BUILD)/vbuild -f $(TB_F)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+"""Run the tests of dv/tests/tests.list on the simulator, in parallel.
+
+tests.list, one test a line (# starts a comment):
+    name  filelist  top  seed  [-GNAME=VALUE | +plusarg ...]
+Each test runs as `SIM filelist top seed extra...` from the repository root
+(SIM defaults to tools/sim, which maps these words to the simulator's options)
+with its log in build/test/<name>.log.
+
+A test passes when the simulator exits 0, within the timeout, and its output
+has a line starting "TEST PASSED" and no line containing "TEST FAILED",
+"Error" or "FATAL". A failing test named in dv/tests/known_failing.list
+(name  reason...) counts as known failing and does not fail the run.
+Exit status: 0 if every other test passed, 1 if not, 2 if the lists are bad.
+"""
+import argparse
+import concurrent.futures
+import os
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BAD_WORDS = ("TEST FAILED", "Error", "FATAL")
+
+
+def read_list(path, min_fields):
+    """Rows of a list file: (line number, fields), comments and blanks dropped."""
+    rows = []
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split("#", 1)[0].split()
+        if not fields:
+            continue
+        if len(fields) < min_fields:
+            sys.exit(f"{path}:{num}: want at least {min_fields} fields: {line.strip()}")
+        rows.append((num, fields))
+    return rows
+
+
+def load_tests(path):
+    tests, seen = [], set()
+    for num, f in read_list(path, 4):
+        name, flist, top, seed, extra = f[0], f[1], f[2], f[3], f[4:]
+        if name in seen:
+            sys.exit(f"{path}:{num}: test {name} named twice")
+        if not seed.isdigit():
+            sys.exit(f"{path}:{num}: seed of {name} is not a number: {seed}")
+        seen.add(name)
+        tests.append((name, [flist, top, seed] + extra))
+    return tests
+
+
+running = set()  # process groups of running simulations, ended on interrupt
+running_lock = threading.Lock()
+
+
+def run_one(name, args, sim, timeout, logdir):
+    """Run one test; return (passed, reason, seconds)."""
+    log = logdir / f"{name}.log"
+    cmd = sim + args
+    start = time.monotonic()
+    with open(log, "w") as out:
+        out.write(f"# test {name}\n# command: {shlex.join(cmd)}\n")
+        out.flush()
+        body_at = out.tell()
+        try:
+            proc = subprocess.Popen(cmd, cwd=ROOT, stdin=subprocess.DEVNULL, stdout=out,
+                                    stderr=subprocess.STDOUT, start_new_session=True)
+        except OSError as err:
+            out.write(f"# runner: cannot start the simulator: {err}\n")
+            return False, f"cannot start {cmd[0]}: {err.strerror}", 0.0
+        with running_lock:
+            running.add(proc.pid)
+        try:
+            rc, timed_out = proc.wait(timeout=timeout), False
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            rc, timed_out = proc.wait(), True
+        finally:
+            with running_lock:
+                running.discard(proc.pid)
+    secs = time.monotonic() - start
+    with open(log, errors="replace") as f:
+        f.seek(body_at)
+        lines = f.read().splitlines()
+    reasons = []
+    if timed_out:
+        reasons.append(f"timeout after {timeout:g} s")
+    elif rc != 0:
+        reasons.append(f"exit {rc}")
+    if not any(line.strip().startswith("TEST PASSED") for line in lines):
+        reasons.append("no TEST PASSED")
+    for word in BAD_WORDS:
+        if any(word in line for line in lines):
+            reasons.append(f"'{word}' in log")
+    with open(log, "a") as out:
+        out.write(f"# runner: {'PASS' if not reasons else 'FAIL: ' + '; '.join(reasons)}"
+                  f" ({secs:.1f} s)\n")
+    return not reasons, "; ".join(reasons), secs
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    ap.add_argument("names", nargs="*", help="run only these tests")
+    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
+                    help="tests run at once (default: number of CPUs)")
+    ap.add_argument("--timeout", type=float, default=900, help="seconds a test (default 900)")
+    ap.add_argument("--sim", default="tools/sim",
+                    help="simulation command, given: filelist top seed extra... (default tools/sim)")
+    ap.add_argument("--list", default="dv/tests/tests.list", type=Path)
+    ap.add_argument("--known", default="dv/tests/known_failing.list", type=Path)
+    ap.add_argument("--logdir", default="build/test", type=Path)
+    opt = ap.parse_args()
+
+    tests = load_tests(ROOT / opt.list)
+    known_path = ROOT / opt.known
+    known = {f[0]: " ".join(f[1:]) for _, f in read_list(known_path, 1)} if known_path.exists() else {}
+    if opt.names:
+        unknown = set(opt.names) - {name for name, _ in tests}
+        if unknown:
+            sys.exit(f"not in {opt.list}: {' '.join(sorted(unknown))}")
+        tests = [t for t in tests if t[0] in opt.names]
+    if not tests:
+        sys.exit(f"no tests in {opt.list}")
+
+    sim = shlex.split(opt.sim)
+    if not os.path.isabs(sim[0]) and "/" in sim[0]:
+        sim[0] = str(ROOT / sim[0])
+    logdir = ROOT / opt.logdir
+    logdir.mkdir(parents=True, exist_ok=True)
+    jobs = max(1, opt.jobs)
+    print(f"run_tests: {len(tests)} test(s), {jobs} at a time, logs in {opt.logdir}/", flush=True)
+
+    passed = failed = known_failing = 0
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
+    try:
+        futures = {pool.submit(run_one, name, args, sim, opt.timeout, logdir): name
+                   for name, args in tests}
+        for fut in concurrent.futures.as_completed(futures):
+            name = futures[fut]
+            ok, reason, secs = fut.result()
+            if ok:
+                passed += 1
+                status = "PASS"
+                note = f"  (listed as known failing: {known[name]}; it passes now)" if name in known else ""
+            elif name in known:
+                known_failing += 1
+                status, note = "KNOWN-FAIL", f"  ({reason}; known: {known[name]})"
+            else:
+                failed += 1
+                status, note = "FAIL", f"  ({reason}) see {opt.logdir}/{name}.log"
+            print(f"{status:<10} {name:<32} {secs:7.1f} s{note}", flush=True)
+    except KeyboardInterrupt:
+        pool.shutdown(wait=False, cancel_futures=True)
+        with running_lock:
+            for pid in running:
+                try:
+                    os.killpg(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+        raise
+    pool.shutdown()
+
+    if known_failing:
+        print(f"known failing: {known_failing} (listed in dv/tests/known_failing.list)")
+    print(f"test: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except KeyboardInterrupt:
+        sys.exit("run_tests: interrupted")

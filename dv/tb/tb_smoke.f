@@ -1,0 +1,2 @@
+rtl/spt_pkg.sv
+dv/tb/tb_smoke.sv
