@@ -384,14 +384,18 @@ computed from the input power, so pure noise does not look like a signal.
    ``q = L(sig) - L(nf) + L(38400000) - L(nsamp)`` and
    ``cn0 = clamp((q * 771) >>> 8, 0, 65535)`` in dB-Hz times 256.
 
-For BPSK-R the PCF energy test and the side-peak watchdog are bypassed, and
-code lock rests on signal presence alone.
+For BPSK-R the PCF energy test and the side-peak watchdog are bypassed,
+because E2 and L2 are always zero, and code lock rests on signal presence
+alone. Recovery of a BPSK-R channel ranks code offsets by early plus late
+power and steps by half the early-late spacing.
 
 A sine-BOC channel adds the PCF energy test and the VE/VL watchdog. Its
-measurement records are held until the monitor has evaluated the dumps that
-follow the measurement sample, so that a side-peak lock can never leave
-unflagged. Sine-BOC tracking, recovery and these two tests are not built in
-this release (see the known-issues list in the README).
+measurement record is held until the monitor has evaluated
+``MON1.WINDOW`` dumps whose epoch sample follows the measurement sample, and
+the record's lock and side-peak flags come from that evaluation, so that a
+side-peak lock can never leave unflagged. Sine-BOC tracking, recovery and
+these two tests are not built in this release (see the known-issues list in
+the README).
 
 Measurements
 ------------
@@ -568,7 +572,7 @@ is at ``0x40000 + 0x800 c``.
    * - 0x20
      - MON1
      - RW cfg
-     - [15:0] PLI_THR (cycles times 2^16).
+     - [15:0] PLI_THR (cycles times 2^16), [23:16] WINDOW (dumps, sine-BOC only).
    * - 0x24 to 0x3C
      - COEF_TRACK
      - RW cfg
