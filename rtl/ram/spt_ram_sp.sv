@@ -65,7 +65,6 @@ module spt_ram_sp #(
 
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] read_row;
     logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
     logic [COLS*MACRO_WIDTH-1:0] row_rdata[ROWS];
 
@@ -78,14 +77,20 @@ module spt_ram_sp #(
     assign macro_addr = MACRO_ADDR_W'(addr);
     assign wide_wdata = (COLS * MACRO_WIDTH)'(wdata);
 
-    // Remember which row answers the read
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        read_row <= row;
-      end
-    end
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_W-1:0] read_row;
 
-    assign rdata = WIDTH'(row_rdata[read_row]);
+      // Remember which row answers the read
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_row <= row;
+        end
+      end
+
+      assign rdata = WIDTH'(row_rdata[read_row]);
+    end else begin : g_row_single
+      assign rdata = WIDTH'(row_rdata[0]);
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic select;
