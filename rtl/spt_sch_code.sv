@@ -1,0 +1,82 @@
+// Code RAM with host arbitration
+
+module spt_sch_code
+  import spt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // datapath reads of the running slot
+    input  logic [          SLOT_W-1:0] slot,
+    input  logic                        engine_rd,
+    input  logic [CODE_WORD_ADDR_W-1:0] engine_addr,
+    output logic                        engine_rvalid,
+
+    // host access
+    input  logic                   host_req,
+    input  logic                   host_write,
+    input  logic [CODE_ADDR_W-1:0] host_addr,
+    input  logic [           31:0] host_wdata,
+    input  logic                   host_inject,
+    output logic                   host_grant,
+    output logic                   host_rvalid,
+
+    // read word, shared by both
+    output logic [31:0] rdata,
+    output logic        rerr
+);
+
+  localparam int unsigned RAM_W = 33;
+  localparam int unsigned RAM_DEPTH = CHANNELS_PER_ENGINE << CODE_WORD_ADDR_W;
+
+  logic                   ram_en;
+  logic                   ram_we;
+  logic [CODE_ADDR_W-1:0] ram_addr;
+  logic [      RAM_W-1:0] ram_wdata;
+  logic [      RAM_W-1:0] ram_rdata;
+  logic                   engine_pending;
+  logic                   host_pending;
+
+  // Grant the host a cycle the engine leaves free
+  assign host_grant = host_req && !engine_rd;
+  assign ram_en     = engine_rd || host_req;
+  assign ram_we     = host_grant && host_write;
+  assign ram_addr   = engine_rd ? {slot, engine_addr} : host_addr;
+  assign ram_wdata  = {(^host_wdata) ^ host_inject, host_wdata};
+
+  spt_ram_sp #(
+      .WIDTH(RAM_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Track reads in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_pending <= 1'b0;
+      host_pending <= 1'b0;
+      engine_rvalid <= 1'b0;
+      host_rvalid <= 1'b0;
+    end else begin
+      engine_pending <= engine_rd;
+      host_pending <= host_grant && !host_write;
+      engine_rvalid <= engine_pending;
+      host_rvalid <= host_pending;
+    end
+  end
+
+  // Register the word and check its parity
+  always_ff @(posedge clk) begin
+    if (engine_pending || host_pending) begin
+      rdata <= ram_rdata[31:0];
+      rerr  <= ^ram_rdata;
+    end
+  end
+
+endmodule
