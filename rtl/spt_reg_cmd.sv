@@ -1,0 +1,510 @@
+// Channel command sequencer
+
+module spt_reg_cmd
+  import spt_pkg::*;
+  import spt_reg_pkg::*;
+#(
+    parameter bit SECONDARY_ENABLE = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // command from the register front end
+    input  logic                    cmd_req,
+    input  cmd_op_e                 cmd_op,
+    input  logic    [CHANNEL_W-1:0] cmd_channel,
+    output logic                    cmd_done,
+
+    // channel word RAM
+    output logic                             ram_en,
+    output logic [CHANNEL_W+CHAN_WORD_W-1:0] ram_addr,
+    input  logic [             AXI_DATA_W:0] ram_rdata,
+
+    // channel state
+    output logic        [CHANNEL_W-1:0] sel_channel,
+    input  logic                        sel_running,
+    input  logic                        sel_busy,
+    input  logic                        sel_committed,
+    input  logic                        sel_notify,
+    input  logic        [SESSION_W-1:0] sel_session,
+    input  logic        [    GEN_W-1:0] sel_gen,
+    input  chan_fixed_t                 sel_fixed,
+
+    output logic                        upd_valid,
+    output chan_upd_e                   upd_kind,
+    output logic        [CHANNEL_W-1:0] upd_channel,
+    output cause_e                      upd_cause,
+    output chan_fixed_t                 upd_fixed,
+
+    input  logic                 kill_valid,
+    input  logic [CHANNEL_W-1:0] kill_channel,
+    output logic                 kill_ack,
+
+    input logic [BLOCK_TAG_W-1:0] fill_block,
+
+    // engine mailbox
+    output logic                     hcmd_valid,
+    output logic      [ENGINE_W-1:0] hcmd_engine,
+    output host_cmd_t                hcmd,
+
+    // configuration copy to the loop processor
+    output logic                  cfg_valid,
+    output logic [ CHANNEL_W-1:0] cfg_channel,
+    output logic                  cfg_bank,
+    output logic [CFG_WORD_W-1:0] cfg_word,
+    output logic [          31:0] cfg_data,
+
+    // refused command
+    output logic                   refuse_valid,
+    output logic   [CHANNEL_W-1:0] refuse_channel,
+    output cause_e                 refuse_cause
+);
+
+  localparam int unsigned CHECK_CYCLES = 6;
+  localparam int unsigned CHECK_COUNT_W = 3;
+  localparam int unsigned M_W = 4;
+  localparam int unsigned KAPPA_W = 8;
+  localparam int unsigned FACTOR_W = KAPPA_W + 2;
+  localparam int unsigned LIMIT_W = KAPPA_W + 1;
+  localparam int unsigned SPREAD_W = M_W + 31;
+  localparam int unsigned SPLIT = 18;
+  localparam int unsigned LOW_PRODUCT_W = SPLIT + FACTOR_W;
+  localparam int unsigned HIGH_PRODUCT_W = SPREAD_W - SPLIT + FACTOR_W;
+  localparam int unsigned TOP_W = HIGH_PRODUCT_W + 1;
+  localparam int unsigned TOP_SHIFT = 32 - SPLIT;
+  localparam int unsigned EPOCH_PRODUCT_W = 8 + CODE_CHIP_W;
+  localparam int unsigned NUM_KAPPA = 2;
+  localparam logic [CODE_CHIP_W-1:0] CODE_LEN_MAX = CODE_CHIP_W'(MAX_CODE_LEN);
+  localparam logic [SEC_LEN_W-1:0] SEC_LEN_MAX = SEC_LEN_W'(MAX_SEC_LEN);
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_COMMIT_READ,
+    ST_COMMIT_CHECK,
+    ST_COMMIT_COPY,
+    ST_COMMIT_APPLY,
+    ST_START_READ,
+    ST_START_CHECK,
+    ST_START_APPLY,
+    ST_STOP_APPLY,
+    ST_NOTIFY,
+    ST_REFUSE,
+    ST_DONE
+  } state_e;
+
+  state_e                            state_q;
+  logic        [      CHANNEL_W-1:0] channel_q;
+  logic        [    CHAN_WORD_W-1:0] word_q;
+  logic        [  CHECK_COUNT_W-1:0] wait_q;
+  cause_e                            cause_q;
+
+  // RAM read pipe
+  logic                              rd_valid_q;
+  logic                              rd_copy_q;
+  logic        [    CHAN_WORD_W-1:0] rd_word_q;
+  logic                              rd_parity_bad;
+  logic                              parity_bad_q;
+
+  // Captured fields
+  chan_fixed_t                       fixed_q;
+  logic        [               31:0] spacing_q;
+  logic        [        KAPPA_W-1:0] kappa_q         [NUM_KAPPA];
+  logic        [               31:0] ho_start_q;
+  logic        [    CODE_CHIP_W-1:0] ho_chip_q;
+  logic        [    CODE_CHIP_W-1:0] ho_echip_q;
+  logic        [               31:0] ho_frac_q;
+  logic        [               31:0] ho_code_rate_q;
+  logic        [               31:0] ho_phase_q;
+  logic        [               31:0] ho_carr_rate_q;
+  logic        [                7:0] ho_ecount_q;
+  logic        [    SEC_INDEX_W-1:0] ho_sec_q;
+
+  // Commit checks
+  logic                              bad_field_q;
+  logic                              bad_running_q;
+  logic                              bad_field_b_q;
+  logic                              bad_epochs_q;
+  logic                              boc_a_q;
+  logic                              boc_b_q;
+  logic                              boc_c_q;
+  logic        [EPOCH_PRODUCT_W-1:0] epoch_product_q;
+  logic        [       SPREAD_W-1:0] spread_q;
+  logic        [       FACTOR_W-1:0] factor_a_q      [NUM_KAPPA];
+  logic        [        LIMIT_W-1:0] limit_a_q       [NUM_KAPPA];
+  logic        [        LIMIT_W-1:0] limit_b_q       [NUM_KAPPA];
+  logic        [        LIMIT_W-1:0] limit_c_q       [NUM_KAPPA];
+  logic        [  LOW_PRODUCT_W-1:0] low_product_q   [NUM_KAPPA];
+  logic        [ HIGH_PRODUCT_W-1:0] high_product_q  [NUM_KAPPA];
+  logic        [          TOP_W-1:0] top_q           [NUM_KAPPA];
+  logic                              bad_config_b;
+  logic                              bad_config_c_q;
+  logic                              bad_kappa;
+  logic                              commit_bad;
+
+  // Start checks
+  logic                              bad_handover_q;
+  logic        [    BLOCK_TAG_W-1:0] lead_q;
+  logic                              start_late;
+  logic                              wait_over;
+
+  host_cmd_t                         hcmd_next;
+
+  assign sel_channel = (state_q != ST_IDLE) ? channel_q : kill_valid ? kill_channel : cmd_channel;
+
+  // Read one channel word a cycle
+  assign ram_en = (state_q == ST_COMMIT_READ) || (state_q == ST_COMMIT_COPY)
+               || (state_q == ST_START_READ);
+  assign ram_addr = {channel_q, word_q};
+  assign rd_parity_bad = ^ram_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      rd_copy_q  <= 1'b0;
+    end else begin
+      rd_valid_q <= ram_en;
+      rd_copy_q  <= state_q == ST_COMMIT_COPY;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_word_q <= word_q;
+  end
+
+  // Capture the fields the checks and commands need
+  always_ff @(posedge clk) begin
+    if (rd_valid_q && !rd_copy_q) begin
+      case (rd_word_q)
+        WORD_MODE: begin
+          fixed_q.boc   <= ram_rdata[0];
+          fixed_q.boc_m <= ram_rdata[7:4];
+        end
+        WORD_CODE: begin
+          fixed_q.code_len  <= ram_rdata[13:0];
+          fixed_q.epoch_len <= ram_rdata[29:16];
+        end
+        WORD_INTEG: begin
+          fixed_q.integ_epochs <= ram_rdata[7:0];
+          fixed_q.epochs_per_code <= ram_rdata[15:8];
+          fixed_q.sec_len <= ram_rdata[27:16];
+        end
+        WORD_SPACING: spacing_q <= ram_rdata[31:0];
+        WORD_KAPPA: begin
+          kappa_q[0] <= ram_rdata[7:0];
+          kappa_q[1] <= ram_rdata[15:8];
+        end
+        WORD_HO_START: ho_start_q <= ram_rdata[31:0];
+        WORD_HO_CHIP: begin
+          ho_chip_q  <= ram_rdata[13:0];
+          ho_echip_q <= ram_rdata[29:16];
+        end
+        WORD_HO_FRAC: ho_frac_q <= ram_rdata[31:0];
+        WORD_HO_CODE_RATE: ho_code_rate_q <= ram_rdata[31:0];
+        WORD_HO_PHASE: ho_phase_q <= ram_rdata[31:0];
+        WORD_HO_CARR_RATE: ho_carr_rate_q <= ram_rdata[31:0];
+        WORD_HO_COUNTS: begin
+          ho_ecount_q <= ram_rdata[7:0];
+          ho_sec_q <= ram_rdata[26:16];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ST_IDLE) begin
+      parity_bad_q <= 1'b0;
+    end else if (rd_valid_q && !rd_copy_q && rd_parity_bad) begin
+      parity_bad_q <= 1'b1;
+    end
+  end
+
+  // Check the fields, first stage
+  always_ff @(posedge clk) begin
+    bad_field_q <= (fixed_q.boc && (fixed_q.boc_m[0] || (fixed_q.boc_m < 4'd2)
+                                      || (fixed_q.boc_m > 4'd12)))
+                || (fixed_q.code_len == '0) || (fixed_q.code_len > CODE_LEN_MAX)
+                || (fixed_q.epoch_len == '0) || (fixed_q.integ_epochs == '0)
+                || (fixed_q.sec_len > SEC_LEN_MAX)
+                || (!SECONDARY_ENABLE && (fixed_q.sec_len != '0))
+                || spacing_q[31];
+    bad_running_q <= sel_running && ((fixed_q.boc != sel_fixed.boc)
+                                     || (fixed_q.boc_m != sel_fixed.boc_m)
+                                     || (fixed_q.code_len != sel_fixed.code_len)
+                                     || (fixed_q.epoch_len != sel_fixed.epoch_len)
+                                     || (fixed_q.sec_len != sel_fixed.sec_len)
+                                     || (fixed_q.epochs_per_code != sel_fixed.epochs_per_code));
+    epoch_product_q <= fixed_q.epochs_per_code * fixed_q.epoch_len;
+    spread_q <= fixed_q.boc_m * spacing_q[30:0];
+    boc_a_q <= fixed_q.boc;
+    for (int k = 0; k < NUM_KAPPA; k++) begin
+      factor_a_q[k] <= FACTOR_W'(512) - FACTOR_W'(kappa_q[k]);
+      limit_a_q[k]  <= LIMIT_W'(256) - LIMIT_W'(kappa_q[k]);
+    end
+  end
+
+  // Kappa rule M * SPACING * (512 - k) >= 2^32 * (256 - k), in split products
+  always_ff @(posedge clk) begin
+    bad_field_b_q <= bad_field_q || bad_running_q;
+    bad_epochs_q <= epoch_product_q != EPOCH_PRODUCT_W'(fixed_q.code_len);
+    boc_b_q <= boc_a_q;
+    boc_c_q <= boc_b_q;
+    bad_config_c_q <= bad_config_b;
+    for (int k = 0; k < NUM_KAPPA; k++) begin
+      low_product_q[k] <= spread_q[SPLIT-1:0] * factor_a_q[k];
+      high_product_q[k] <= spread_q[SPREAD_W-1:SPLIT] * factor_a_q[k];
+      limit_b_q[k] <= limit_a_q[k];
+      top_q[k] <= TOP_W'(high_product_q[k]) + TOP_W'(low_product_q[k][LOW_PRODUCT_W-1:SPLIT]);
+      limit_c_q[k] <= limit_b_q[k];
+    end
+  end
+
+  assign bad_config_b = bad_field_b_q || bad_epochs_q;
+
+  always_comb begin
+    bad_kappa = 1'b0;
+    for (int k = 0; k < NUM_KAPPA; k++) begin
+      bad_kappa |= (top_q[k] >> TOP_SHIFT) >= TOP_W'(limit_c_q[k]);
+    end
+  end
+
+  assign commit_bad = bad_config_c_q || (boc_c_q && bad_kappa);
+
+  // Check the handover against the committed configuration
+  always_ff @(posedge clk) begin
+    bad_handover_q <= (ho_chip_q >= sel_fixed.code_len) || (ho_echip_q >= sel_fixed.epoch_len)
+                   || (ho_ecount_q >= sel_fixed.integ_epochs)
+                   || ((sel_fixed.sec_len != '0) ? (SEC_LEN_W'(ho_sec_q) >= sel_fixed.sec_len)
+                                                 : (ho_sec_q != '0));
+    lead_q <= ho_start_q - fill_block;
+  end
+
+  assign start_late = lead_q[BLOCK_TAG_W-1] || (lead_q == '0);
+  assign wait_over  = wait_q == CHECK_COUNT_W'(CHECK_CYCLES - 1);
+
+  // Sequence the command
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      channel_q <= '0;
+      word_q <= '0;
+      wait_q <= '0;
+      cause_q <= CAUSE_NONE;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (!kill_valid && cmd_req) begin
+            channel_q <= cmd_channel;
+            wait_q <= '0;
+            case (cmd_op)
+              OP_COMMIT: begin
+                if (sel_busy) begin
+                  cause_q <= CAUSE_BUSY;
+                  state_q <= ST_REFUSE;
+                end else begin
+                  word_q  <= WORD_MODE;
+                  state_q <= ST_COMMIT_READ;
+                end
+              end
+              OP_START: begin
+                word_q  <= WORD_HO_START;
+                state_q <= ST_START_READ;
+              end
+              OP_STOP: state_q <= ST_STOP_APPLY;
+              default: state_q <= ST_DONE;
+            endcase
+          end
+        end
+
+        ST_COMMIT_READ: begin
+          word_q <= word_q + 1'b1;
+          if (word_q == WORD_LAST_CFG) begin
+            state_q <= ST_COMMIT_CHECK;
+          end
+        end
+
+        ST_COMMIT_CHECK: begin
+          wait_q <= wait_q + 1'b1;
+          if (wait_over) begin
+            word_q <= WORD_MODE;
+            if (parity_bad_q) begin
+              cause_q <= CAUSE_PARITY;
+              state_q <= ST_REFUSE;
+            end else if (commit_bad) begin
+              cause_q <= CAUSE_CONFIG;
+              state_q <= ST_REFUSE;
+            end else begin
+              state_q <= ST_COMMIT_COPY;
+            end
+          end
+        end
+
+        ST_COMMIT_COPY: begin
+          word_q <= word_q + 1'b1;
+          if (word_q == WORD_LAST_CFG) begin
+            state_q <= ST_COMMIT_APPLY;
+          end
+        end
+
+        ST_COMMIT_APPLY: state_q <= ST_DONE;
+
+        ST_START_READ: begin
+          word_q <= word_q + 1'b1;
+          if (word_q == WORD_HO_COUNTS) begin
+            state_q <= ST_START_CHECK;
+          end
+        end
+
+        ST_START_CHECK: begin
+          wait_q <= wait_q + 1'b1;
+          if (wait_over) begin
+            if (!sel_committed) begin
+              cause_q <= CAUSE_CONFIG;
+              state_q <= ST_REFUSE;
+            end else if (parity_bad_q) begin
+              cause_q <= CAUSE_PARITY;
+              state_q <= ST_REFUSE;
+            end else if (bad_handover_q) begin
+              cause_q <= CAUSE_CONFIG;
+              state_q <= ST_REFUSE;
+            end else if (start_late) begin
+              cause_q <= CAUSE_START_LATE;
+              state_q <= ST_REFUSE;
+            end else begin
+              state_q <= ST_START_APPLY;
+            end
+          end
+        end
+
+        ST_START_APPLY: state_q <= ST_NOTIFY;
+
+        ST_STOP_APPLY: state_q <= ST_NOTIFY;
+
+        // Finish once the loop processor has the new session
+        ST_NOTIFY: begin
+          if (!sel_notify) begin
+            state_q <= ST_DONE;
+          end
+        end
+
+        ST_REFUSE: state_q <= ST_DONE;
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign cmd_done = state_q == ST_DONE;
+  assign kill_ack = (state_q == ST_IDLE) && kill_valid;
+
+  // Channel state changes
+  always_comb begin
+    upd_valid = 1'b0;
+    upd_kind  = UPD_REFUSE;
+    case (state_q)
+      ST_COMMIT_APPLY: begin
+        upd_valid = 1'b1;
+        upd_kind  = UPD_COMMIT;
+      end
+      ST_START_APPLY: begin
+        upd_valid = 1'b1;
+        upd_kind  = UPD_START;
+      end
+      ST_STOP_APPLY: begin
+        upd_valid = 1'b1;
+        upd_kind  = UPD_STOP;
+      end
+      ST_REFUSE: begin
+        upd_valid = 1'b1;
+        upd_kind  = UPD_REFUSE;
+      end
+      default: ;
+    endcase
+  end
+
+  assign upd_channel = channel_q;
+  assign upd_cause = cause_q;
+  assign upd_fixed = fixed_q;
+
+  assign refuse_valid = state_q == ST_REFUSE;
+  assign refuse_channel = channel_q;
+  assign refuse_cause = cause_q;
+
+  // Engine mailbox writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hcmd_valid <= 1'b0;
+    end else begin
+      hcmd_valid <= kill_ack || (state_q == ST_COMMIT_APPLY) || (state_q == ST_START_APPLY)
+                 || (state_q == ST_STOP_APPLY);
+    end
+  end
+
+  always_comb begin
+    hcmd_next = '0;
+    hcmd_next.slot = sel_channel[SLOT_W-1:0];
+    hcmd_next.gen = sel_gen;
+    case (state_q)
+      ST_COMMIT_APPLY: begin
+        hcmd_next.kind = CMD_CONFIG;
+        hcmd_next.session = sel_session;
+        hcmd_next.gen = sel_gen + 1'b1;
+        hcmd_next.cfg = '{
+            boc: fixed_q.boc,
+            boc_m: fixed_q.boc_m,
+            code_len: fixed_q.code_len,
+            epoch_len: fixed_q.epoch_len,
+            integ_epochs: fixed_q.integ_epochs,
+            sec_len: fixed_q.sec_len,
+            half_spacing: spacing_q
+        };
+      end
+      ST_START_APPLY: begin
+        hcmd_next.kind = CMD_START;
+        hcmd_next.session = sel_session + 1'b1;
+        hcmd_next.start_block = ho_start_q;
+        hcmd_next.init = '{
+            carrier_phase: ho_phase_q,
+            carrier_cycles: '0,
+            carrier_rate: ho_carr_rate_q,
+            code_chip: ho_chip_q,
+            code_frac: ho_frac_q,
+            code_rate: ho_code_rate_q,
+            epoch_chip: ho_echip_q,
+            epoch_count: ho_ecount_q,
+            sec_index: ho_sec_q
+        };
+      end
+      ST_STOP_APPLY: begin
+        hcmd_next.kind = CMD_STOP;
+        hcmd_next.session = sel_session + 1'b1;
+      end
+      default: begin
+        hcmd_next.kind = CMD_STOP;
+        hcmd_next.session = sel_session;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    hcmd_engine <= sel_channel[CHANNEL_W-1:SLOT_W];
+    hcmd <= hcmd_next;
+  end
+
+  // Configuration copy, one word a cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_valid <= 1'b0;
+    end else begin
+      cfg_valid <= rd_valid_q && rd_copy_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cfg_channel <= channel_q;
+    cfg_bank <= !sel_gen[0];
+    cfg_word <= rd_word_q;
+    cfg_data <= ram_rdata[31:0];
+  end
+
+endmodule
