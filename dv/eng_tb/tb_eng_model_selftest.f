@@ -1,0 +1,3 @@
+rtl/spt_pkg.sv
+dv/model/spt_eng_model_pkg.sv
+dv/eng_tb/tb_eng_model_selftest.sv
