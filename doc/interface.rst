@@ -728,6 +728,14 @@ Requests that meet
      - The dump is processed first, and the record reflects it.
    * - A read and a write of one register in the same cycle
      - The write is performed first.
+   * - Two commands for one channel before its next context load
+     - They act in the order they were written. A START after a STOP arms the new session, and a STOP after a START cancels it.
+   * - Two NCO updates for one channel before its apply block
+     - The mailbox holds one update, and the later one replaces the earlier. The loop processor never sends two, because dumps of one channel are at least two blocks apart.
+   * - An overrun and a START armed for the same engine
+     - A START whose start block is the block handed over at the overrun is cancelled, and the channel reports OVERRUN with the START's session. A START for a later block stays armed.
+   * - An NCO update and its apply block
+     - An update always reaches the engine before its apply block is handed over, so it is never late. A bound assertion checks this.
 
 Transactions
 ------------
