@@ -6,3 +6,11 @@
 // spt_pkg holds constants shared with testbenches and firmware (register map,
 // record flags); the RTL is not expected to read all of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/spt_pkg.sv"
+
+// Interfaces take clk and rst_n for the checkers and for later clocked
+// members; none of their signals is clocked today.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/spt_*_if.sv" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/spt_*_if.sv" -match "*'rst_n'*"
+
+// The scheduler only passes the secondary-code option on to the datapath.
+lint_off -rule UNUSEDPARAM -file "*rtl/spt_sch.sv" -match "*SECONDARY_ENABLE*"

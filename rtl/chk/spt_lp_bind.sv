@@ -1,0 +1,43 @@
+// Loop processor checker binding
+
+bind spt_lp spt_lp_chk #(
+    .NUM_ENGINES    (NUM_ENGINES),
+    .MAX_ENGINES    (MAX_ENGINES),
+    .RECORD_INTERVAL(RECORD_INTERVAL),
+    .SLOTS          (SLOTS),
+    .TAG_W          (TAG_W)
+) u_lp_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .head_valid      (head_valid),
+    .head_rec        (head_rec),
+    .grant_valid     (grant_valid),
+    .grant_engine    (grant_engine),
+    .take            (take),
+    .in_valid        (in_valid_q),
+    .in_current      (in_current),
+    .in_issue        (in_issue),
+    .issue_tag       (next_tag_q),
+    .inflight        (inflight_q),
+    .cfg_write       (u_fetch.base_wr_q || u_fetch.track_wr_q || u_fetch.wide_wr_q),
+    .fetch_valid     (fetch_valid_q),
+    .fetch_done      (fetch_valid_q && !fetch_busy),
+    .wait_valid      (wait_valid_q && !entry),
+    .entry           (entry),
+    .div_valid       (div_out_valid),
+    .div_tag         (div_out_tag),
+    .mon_req_valid   (mon_bus.req_valid),
+    .mon_rsp_valid   (mon_bus.rsp_valid),
+    .mon_rsp_tag     (mon_bus.rsp_tag),
+    .filter_in_valid (post_valid_q[FILTER_STAGE] && !post_marker_q[FILTER_STAGE]),
+    .filter_tag      (filter_tag),
+    .filter_out_valid(filter_out_valid),
+    .retire          (retire),
+    .retire_marker   (retire_marker),
+    .retire_killed   (retire_killed),
+    .retire_tag      (retire_tag),
+    .retire_engine   (retire_rec.channel[spt_pkg::CHANNEL_W-1:spt_pkg::SLOT_W]),
+    .upd_valid       (upd_valid_q),
+    .stat_valid      (stat_valid_q),
+    .rec_valid       (rec_valid_q)
+);

@@ -1,0 +1,222 @@
+// Loop processor checker
+
+module spt_lp_chk
+  import spt_pkg::*;
+#(
+    parameter int unsigned NUM_ENGINES     = 8,
+    parameter int unsigned MAX_ENGINES     = 8,
+    parameter int unsigned RECORD_INTERVAL = 16,
+    parameter int unsigned SLOTS           = 4,
+    parameter int unsigned TAG_W           = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // dump streams
+    input logic                             head_valid  [MAX_ENGINES],
+    input dump_rec_t                        head_rec    [MAX_ENGINES],
+    input logic                             grant_valid,
+    input logic      [CHANNEL_W-SLOT_W-1:0] grant_engine,
+    input logic                             take,
+
+    // input stage and issue
+    input logic             in_valid,
+    input logic             in_current,
+    input logic             in_issue,
+    input logic [TAG_W-1:0] issue_tag,
+    input logic [  TAG_W:0] inflight,
+
+    // configuration fetch
+    input logic cfg_write,
+    input logic fetch_valid,
+    input logic fetch_done,
+    input logic wait_valid,
+    input logic entry,
+
+    // results into the slots
+    input logic             div_valid,
+    input logic [TAG_W-1:0] div_tag,
+    input logic             mon_req_valid,
+    input logic             mon_rsp_valid,
+    input logic [TAG_W-1:0] mon_rsp_tag,
+    input logic             filter_in_valid,
+    input logic [TAG_W-1:0] filter_tag,
+    input logic             filter_out_valid,
+
+    // retirement and outputs
+    input logic                        retire,
+    input logic                        retire_marker,
+    input logic                        retire_killed,
+    input logic [           TAG_W-1:0] retire_tag,
+    input logic [CHANNEL_W-SLOT_W-1:0] retire_engine,
+    input logic                        upd_valid    [NUM_ENGINES],
+    input logic                        stat_valid,
+    input logic                        rec_valid
+);
+
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned FETCH_READS = NUM_COEF;
+
+  logic                   dump_ready     [MAX_ENGINES];
+  logic [NUM_ENGINES-1:0] upd_vector;
+  logic                   in_waiting;
+  logic [    COUNT_W-1:0] since_issue_q;
+  logic [    COUNT_W-1:0] stolen_q;
+  logic                   issued_once_q;
+  logic [    COUNT_W-1:0] fetch_cycles_q;
+  logic [    COUNT_W-1:0] fetch_writes_q;
+  logic [      SLOTS-1:0] live_q;
+  logic [      SLOTS-1:0] disc_seen_q;
+  logic [      SLOTS-1:0] mon_seen_q;
+
+  for (genvar e = 0; e < MAX_ENGINES; e++) begin : g_ready
+    assign dump_ready[e] = grant_valid && (grant_engine == (CHANNEL_W - SLOT_W)'(e));
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_upd
+    assign upd_vector[e] = upd_valid[e];
+  end
+
+  assign in_waiting = in_valid && in_current;
+
+  // The pipeline is paced to one record in RECORD_INTERVAL cycles, 16 or better
+  a_interval :
+  assert property (@(posedge clk) RECORD_INTERVAL <= 16);
+
+  // An engine holds a record until it is taken, and records stay with their engine
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_stream
+    dump_rec_t head;
+    assign head = head_rec[e];
+
+    a_dump_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid[e] && !dump_ready[e] |=> head_valid[e] && $stable(
+        head
+    ));
+    a_dump_engine :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid[e] |-> head.channel[CHANNEL_W-1:SLOT_W] == (CHANNEL_W - SLOT_W)'(e));
+  end
+
+  // One engine at a time, only into a free input stage, and the head is taken
+  a_grant_free :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !in_valid);
+  a_grant_takes :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> take);
+  a_grant_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |=> !grant_valid);
+
+  // Issues and entries are spaced by the record interval, slots never overflow
+  a_issue_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_issue |=> !in_issue [* (RECORD_INTERVAL - 1)]);
+  a_entry_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) entry |=> !entry [* (RECORD_INTERVAL - 1)]);
+  a_mon_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_req_valid |=> !mon_req_valid [* (RECORD_INTERVAL - 1)]);
+  a_filter_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_in_valid |=> !filter_in_valid [* (RECORD_INTERVAL - 1)]);
+  a_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight <= (TAG_W + 1)'(SLOTS));
+  a_issue_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) in_issue |-> !live_q[issue_tag]);
+  a_wait_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_done |-> !wait_valid);
+
+  // A waiting record is issued within the interval unless writes took RAM cycles
+  a_record_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_waiting && !in_issue && issued_once_q
+      |-> since_issue_q < COUNT_W'(RECORD_INTERVAL) + stolen_q);
+  a_credit_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_waiting && !fetch_valid |-> inflight < (TAG_W + 1)'(SLOTS));
+  a_fetch_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_done |-> fetch_cycles_q <= COUNT_W'(FETCH_READS + 2) + fetch_writes_q);
+
+  // The discriminator and the monitor answer before the filters read them
+  a_disc_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_in_valid |-> disc_seen_q[filter_tag] && mon_seen_q[filter_tag]);
+  a_marker_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire && retire_marker |-> mon_seen_q[retire_tag]);
+  a_filter_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_out_valid == (retire && !retire_marker));
+
+  // Outputs follow every retirement at once and never wait
+  a_upd_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(upd_vector));
+  a_dump_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire && !retire_marker && !retire_killed |=> stat_valid
+      && upd_vector[retire_engine]);
+  a_marker_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire && retire_marker && !retire_killed |=> rec_valid);
+  a_killed_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire && retire_killed |=> !stat_valid && !rec_valid && (upd_vector == '0));
+  a_rec_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |=> !rec_valid [* 4]);
+
+  // Count cycles since the last issue and RAM cycles that writes took
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_issue_q  <= '0;
+      stolen_q       <= '0;
+      issued_once_q  <= 1'b0;
+      fetch_cycles_q <= '0;
+      fetch_writes_q <= '0;
+    end else begin
+      if (in_issue) begin
+        since_issue_q <= 8'd1;
+        stolen_q      <= '0;
+        issued_once_q <= 1'b1;
+      end else begin
+        if (since_issue_q != '1) begin
+          since_issue_q <= since_issue_q + 1'b1;
+        end
+        if (cfg_write && (stolen_q != '1)) begin
+          stolen_q <= stolen_q + 1'b1;
+        end
+      end
+      if (in_issue || fetch_done) begin
+        fetch_cycles_q <= '0;
+        fetch_writes_q <= '0;
+      end else if (fetch_valid) begin
+        fetch_cycles_q <= fetch_cycles_q + 1'b1;
+        fetch_writes_q <= fetch_writes_q + COUNT_W'(cfg_write);
+      end
+    end
+  end
+
+  // Track the records in flight and the results they have
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q      <= '0;
+      disc_seen_q <= '0;
+      mon_seen_q  <= '0;
+    end else begin
+      if (retire) begin
+        live_q[retire_tag] <= 1'b0;
+      end
+      if (div_valid) begin
+        disc_seen_q[div_tag] <= 1'b1;
+      end
+      if (mon_rsp_valid) begin
+        mon_seen_q[mon_rsp_tag] <= 1'b1;
+      end
+      if (in_issue) begin
+        live_q[issue_tag]      <= 1'b1;
+        disc_seen_q[issue_tag] <= 1'b0;
+        mon_seen_q[issue_tag]  <= 1'b0;
+      end
+    end
+  end
+
+endmodule

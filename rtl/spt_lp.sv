@@ -1,0 +1,708 @@
+// Loop processor
+
+module spt_lp
+  import spt_pkg::*;
+  import spt_lp_pkg::*;
+#(
+    parameter int unsigned NUM_ENGINES = 8,
+    parameter bit VEVL_ENABLE = 1
+) (
+    input logic           clk,
+    input logic           rst_n,
+          spt_dump_if.lp  dump [NUM_ENGINES],
+          spt_upd_if.lp   upd  [NUM_ENGINES],
+          spt_lpcfg_if.lp cfg,
+          spt_stat_if.lp  stat,
+          spt_rec_if.lp   rec
+);
+
+  localparam int unsigned NUM_CHANNELS = NUM_ENGINES * CHANNELS_PER_ENGINE;
+  localparam int unsigned ENGINE_W = CHANNEL_W - SLOT_W;
+  localparam int unsigned MAX_ENGINES = 1 << ENGINE_W;
+  localparam int unsigned INDEX_W = $clog2(NUM_CHANNELS);
+
+  // Pipeline timing
+  localparam int unsigned RECORD_INTERVAL = 16;
+  localparam int unsigned GAP_W = $clog2(RECORD_INTERVAL);
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned TAG_W = $clog2(SLOTS);
+  localparam int unsigned FILTER_STAGE = 17;
+  localparam int unsigned FILTER_LATENCY = 17;
+  localparam int unsigned RETIRE_STAGE = FILTER_STAGE + FILTER_LATENCY;
+  localparam int unsigned POST_STAGES = RETIRE_STAGE + 1;
+
+  // CORDIC passes of a dump, VE and VL only when built
+  localparam int unsigned VEC_W = 3;
+  localparam logic [VEC_W-1:0] VEC_E1 = 3'd0;
+  localparam logic [VEC_W-1:0] VEC_L1 = 3'd1;
+  localparam logic [VEC_W-1:0] VEC_P = 3'd2;
+  localparam int unsigned PASSES = VEVL_ENABLE ? 5 : 3;
+
+  // Record fields kept from acceptance to retirement
+  typedef struct packed {
+    rec_kind_e                       kind;
+    logic [CHANNEL_W-1:0]            channel;
+    logic [SESSION_W-1:0]            session;
+    logic [GEN_W-1:0]                gen;
+    logic [SAMPLE_TAG_W-1:0] sample;
+    logic [31:0]                     code_rate;
+    logic signed [31:0]              carrier_rate;
+    logic [CODE_CHIP_W-1:0]          code_chip;
+    logic [31:0]                     code_frac;
+    logic [31:0]                     carrier_phase;
+    logic signed [31:0]              carrier_cycles;
+    logic [SEC_INDEX_W-1:0]          sec_index;
+    logic [CORR_COUNT_W-1:0]         corr_count;
+  } held_rec_t;
+
+  // Dump fields for the monitor
+  typedef struct packed {
+    logic               sat;
+    logic [NSAMP_W-1:0] nsamp;
+    logic [POWER_W-1:0] power_ref;
+  } held_dump_t;
+
+
+
+  // Engine heads
+  logic                           head_valid          [ MAX_ENGINES];
+  dump_rec_t                      head_rec            [ MAX_ENGINES];
+  logic        [ NUM_ENGINES-1:0] eligible;
+  logic                           grant_valid;
+  logic        [    ENGINE_W-1:0] grant_engine;
+  logic                           take;
+  dump_rec_t                      taken;
+
+  // Session table
+  logic        [   SESSION_W-1:0] session_q           [NUM_CHANNELS];
+  logic        [NUM_CHANNELS-1:0] running_q;
+  logic        [NUM_CHANNELS-1:0] started_q;
+  logic        [     INDEX_W-1:0] sess_index;
+
+  // Input stage and CORDIC feed
+  logic                           in_valid_q;
+  held_rec_t                      in_rec_q;
+  held_dump_t                     in_dump_q;
+  cacc_t                          in_acc_q            [      PASSES];
+  cacc_t                          feed_acc_q          [      PASSES];
+  logic                           feeding_q;
+  logic        [       VEC_W-1:0] feed_q;
+  logic        [       TAG_W-1:0] in_tag_q;
+  logic        [     INDEX_W-1:0] in_index;
+  logic                           in_current;
+  logic                           in_drop;
+  logic                           in_issue;
+  logic                           issue_open;
+  logic                           feed_last;
+
+  // Issue and entry pacing
+  logic        [       GAP_W-1:0] issue_gap_q;
+  logic        [       GAP_W-1:0] entry_gap_q;
+  logic        [       TAG_W-1:0] next_tag_q;
+  logic        [         TAG_W:0] inflight_q;
+
+  // Configuration fetch
+  logic                           fetch_valid_q;
+  logic        [       TAG_W-1:0] fetch_tag_q;
+  logic                           fetch_marker_q;
+  logic                           fetch_done;
+  logic                           fetch_busy;
+  logic                           base_valid;
+  logic        [BASE_INDEX_W-1:0] base_index;
+  logic        [            31:0] base_data;
+  logic                           track_valid;
+  logic        [COEF_INDEX_W-1:0] track_index;
+  coef_t                          track_data;
+  logic                           wide_valid;
+  logic        [COEF_INDEX_W-1:0] wide_index;
+  coef_t                          wide_data;
+
+  // Wait for the prompt vector, then enter the fixed pipeline
+  logic                           wait_valid_q;
+  logic        [       TAG_W-1:0] wait_tag_q;
+  logic                           wait_marker_q;
+  logic                           entry;
+
+  // Per-record slots
+  held_rec_t                      slot_rec_q          [       SLOTS];
+  held_dump_t                     slot_dump_q         [       SLOTS];
+  logic                           slot_first_q        [       SLOTS];
+  lp_cfg_t                        slot_cfg_q          [       SLOTS];
+  coef_t                          slot_track_q        [       SLOTS] [NUM_COEF];
+  coef_t                          slot_wide_q         [       SLOTS] [NUM_COEF];
+  logic        [       SLOTS-1:0] slot_prompt_q;
+  logic        [       SLOTS-1:0] slot_live_q;
+  logic        [       SLOTS-1:0] slot_killed_q;
+  logic        [       MAG_W-1:0] slot_mag_q          [       SLOTS];
+  logic signed [     ANGLE_W-1:0] slot_theta_q        [       SLOTS];
+  logic signed [     ANGLE_W-1:0] slot_error_q        [       SLOTS];
+  logic signed [            15:0] slot_disc_q         [       SLOTS];
+  logic                           slot_code_lock_q    [       SLOTS];
+  logic                           slot_carrier_lock_q [       SLOTS];
+  logic        [            15:0] slot_cn0_q          [       SLOTS];
+  logic                           slot_sat_q          [       SLOTS];
+
+  // CORDIC and divider
+  logic                           cordic_in_valid;
+  logic        [ VEC_W+TAG_W-1:0] cordic_in_id;
+  logic                           cordic_out_valid;
+  logic        [ VEC_W+TAG_W-1:0] cordic_out_id;
+  logic        [       MAG_W-1:0] cordic_out_mag;
+  logic signed [     ANGLE_W-1:0] cordic_out_angle;
+  logic        [       TAG_W-1:0] cordic_out_tag;
+  logic        [       VEC_W-1:0] cordic_out_vec;
+  logic        [       MAG_W-1:0] early_q;
+  logic                           div_out_valid;
+  logic        [       TAG_W-1:0] div_out_tag;
+  logic signed [            15:0] div_out_disc;
+
+  // Fixed pipeline
+  logic                           post_valid_q        [ POST_STAGES];
+  logic        [       TAG_W-1:0] post_tag_q          [ POST_STAGES];
+  logic                           post_marker_q       [ POST_STAGES];
+  logic        [       TAG_W-1:0] request_tag;
+  logic signed [     ANGLE_W-1:0] request_error;
+  logic        [       TAG_W-1:0] filter_tag;
+  coef_t                          filter_coef         [    NUM_COEF];
+  logic                           filter_out_valid;
+  logic signed [            31:0] filter_carrier_rate;
+  logic        [            31:0] filter_code_rate;
+
+  // Retirement
+  logic        [       TAG_W-1:0] retire_tag;
+  logic                           retire;
+  logic                           retire_dump;
+  logic                           retire_marker;
+  logic                           unused_sess_gen;
+  held_rec_t                      retire_rec;
+  logic        [     INDEX_W-1:0] retire_index;
+  logic                           retire_killed;
+  logic        [            15:0] retire_flags;
+  logic                           upd_valid_q         [ NUM_ENGINES];
+  nco_upd_t                       upd_q;
+  logic                           stat_valid_q;
+  lp_status_t                     stat_q;
+  logic                           rec_valid_q;
+  meas_rec_t                      rec_q;
+
+  spt_mon_if #(
+      .TAG_W(TAG_W)
+  ) mon_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Records of one channel may follow each other at the record interval, because every
+  // record passes the same fixed stages and each read-modify-write of channel state in
+  // the monitor and the filters is shorter than the interval.
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_head
+    assign head_valid[e] = dump[e].valid;
+    assign head_rec[e]   = dump[e].rec;
+    assign eligible[e]   = dump[e].valid;
+    assign dump[e].ready = grant_valid && (grant_engine == ENGINE_W'(e));
+  end
+
+  for (genvar e = NUM_ENGINES; e < MAX_ENGINES; e++) begin : g_absent
+    assign head_valid[e] = 1'b0;
+    assign head_rec[e]   = '0;
+  end
+
+  spt_lp_arb #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (eligible),
+      .enable      ((!in_valid_q || in_issue || in_drop) && !grant_valid),
+      .grant_valid (grant_valid),
+      .grant_engine(grant_engine)
+  );
+
+  assign take = grant_valid && head_valid[grant_engine];
+  assign taken = head_rec[grant_engine];
+
+  // Check the session, then issue when the pacing, a slot and the fetch allow
+  assign in_index = INDEX_W'(in_rec_q.channel);
+  assign issue_open = issue_gap_q == GAP_W'(RECORD_INTERVAL - 1);
+  assign in_current = running_q[in_index] && (session_q[in_index] == in_rec_q.session);
+  assign in_drop = in_valid_q && !in_current;
+  assign in_issue = in_valid_q && in_current && (!fetch_valid_q || fetch_done) && issue_open
+                 && (inflight_q < (TAG_W + 1)'(SLOTS));
+  assign feed_last = feeding_q && (feed_q == VEC_W'(PASSES - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      feeding_q  <= 1'b0;
+    end else begin
+      if (take) begin
+        in_valid_q <= 1'b1;
+      end else if (in_drop || in_issue) begin
+        in_valid_q <= 1'b0;
+      end
+      if (in_issue && (in_rec_q.kind == REC_DUMP)) begin
+        feeding_q <= 1'b1;
+      end else if (feed_last) begin
+        feeding_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      in_rec_q <= '{
+          kind: taken.kind,
+          channel: taken.channel,
+          session: taken.session,
+          gen: taken.gen,
+          sample : taken.sample,
+          code_rate: taken.code_rate,
+          carrier_rate: taken.carrier_rate,
+          code_chip: taken.code_chip,
+          code_frac: taken.code_frac,
+          carrier_phase: taken.carrier_phase,
+          carrier_cycles: taken.carrier_cycles,
+          sec_index: taken.sec_index,
+          corr_count: taken.corr_count
+      };
+      in_dump_q <= '{sat: |taken.sat, nsamp: taken.nsamp, power_ref: taken.power_ref};
+      in_acc_q[0] <= taken.acc[CORR_E1];
+      in_acc_q[1] <= taken.acc[CORR_L1];
+      in_acc_q[2] <= taken.acc[CORR_P];
+      // VE and VL go through the CORDIC unused, ready for the side-peak watchdog
+      if (VEVL_ENABLE) begin
+        in_acc_q[PASSES-2] <= taken.acc[CORR_VE];
+        in_acc_q[PASSES-1] <= taken.acc[CORR_VL];
+      end
+    end
+  end
+
+  // Free the input stage at issue and feed the CORDIC from a copy
+  always_ff @(posedge clk) begin
+    if (in_issue) begin
+      in_tag_q   <= next_tag_q;
+      feed_q     <= '0;
+      feed_acc_q <= in_acc_q;
+    end else if (feeding_q) begin
+      feed_q <= feed_q + 1'b1;
+      for (int v = 0; v < PASSES - 1; v++) begin
+        feed_acc_q[v] <= feed_acc_q[v+1];
+      end
+    end
+  end
+
+  // Pace issues and entries, count slots in use
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_gap_q <= GAP_W'(RECORD_INTERVAL - 1);
+      entry_gap_q <= GAP_W'(RECORD_INTERVAL - 1);
+      next_tag_q  <= '0;
+      inflight_q  <= '0;
+    end else begin
+      if (in_issue) begin
+        issue_gap_q <= '0;
+      end else if (issue_gap_q != GAP_W'(RECORD_INTERVAL - 1)) begin
+        issue_gap_q <= issue_gap_q + 1'b1;
+      end
+      if (entry) begin
+        entry_gap_q <= '0;
+      end else if (entry_gap_q != GAP_W'(RECORD_INTERVAL - 1)) begin
+        entry_gap_q <= entry_gap_q + 1'b1;
+      end
+      if (in_issue) begin
+        next_tag_q <= next_tag_q + 1'b1;
+      end
+      inflight_q <= inflight_q + (TAG_W + 1)'(in_issue) - (TAG_W + 1)'(retire);
+    end
+  end
+
+  // Keep sessions, running flags and first-dump state per channel
+  assign sess_index = INDEX_W'(cfg.sess_channel);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        session_q[c] <= '0;
+      end
+      running_q <= '0;
+      started_q <= '0;
+    end else begin
+      // The next dump of the session finds the state of this one
+      if (in_issue && (in_rec_q.kind == REC_DUMP)) begin
+        started_q[in_index] <= 1'b1;
+      end
+
+      // A session change restarts the channel's state
+      if (cfg.sess_valid) begin
+        session_q[sess_index] <= cfg.sess_tag;
+        running_q[sess_index] <= cfg.sess_running;
+        started_q[sess_index] <= 1'b0;
+      end
+    end
+  end
+
+  // Kill the records in flight of a channel whose session changes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_live_q   <= '0;
+      slot_killed_q <= '0;
+    end else begin
+      if (retire) begin
+        slot_live_q[retire_tag] <= 1'b0;
+      end
+      for (int t = 0; t < SLOTS; t++) begin
+        if (cfg.sess_valid && slot_live_q[t]
+            && (INDEX_W'(slot_rec_q[t].channel) == sess_index)) begin
+          slot_killed_q[t] <= 1'b1;
+        end
+      end
+      if (in_issue) begin
+        slot_live_q[next_tag_q]   <= 1'b1;
+        slot_killed_q[next_tag_q] <= cfg.sess_valid && (sess_index == in_index);
+      end
+    end
+  end
+
+  spt_lp_fetch #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_fetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_valid  (cfg.cfg_valid),
+      .cfg_channel(cfg.cfg_channel),
+      .cfg_bank   (cfg.cfg_bank),
+      .cfg_word   (cfg.cfg_word),
+      .cfg_data   (cfg.cfg_data),
+      .rd_start   (in_issue),
+      .rd_channel (in_rec_q.channel),
+      .rd_bank    (in_rec_q.gen[0]),
+      .rd_busy    (fetch_busy),
+      .base_valid (base_valid),
+      .base_index (base_index),
+      .base_data  (base_data),
+      .track_valid(track_valid),
+      .track_index(track_index),
+      .track_data (track_data),
+      .wide_valid (wide_valid),
+      .wide_index (wide_index),
+      .wide_data  (wide_data)
+  );
+
+  // Track the fetch, then wait for the prompt vector and the entry spacing
+  assign fetch_done = fetch_valid_q && !fetch_busy && !wait_valid_q;
+  assign entry = wait_valid_q && (wait_marker_q || slot_prompt_q[wait_tag_q])
+              && (entry_gap_q == GAP_W'(RECORD_INTERVAL - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+      wait_valid_q  <= 1'b0;
+    end else begin
+      if (in_issue) begin
+        fetch_valid_q <= 1'b1;
+      end else if (fetch_done) begin
+        fetch_valid_q <= 1'b0;
+      end
+      if (fetch_done) begin
+        wait_valid_q <= 1'b1;
+      end else if (entry) begin
+        wait_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_issue) begin
+      fetch_tag_q    <= next_tag_q;
+      fetch_marker_q <= in_rec_q.kind == REC_MARKER;
+    end
+    if (fetch_done) begin
+      wait_tag_q    <= fetch_tag_q;
+      wait_marker_q <= fetch_marker_q;
+    end
+  end
+
+  // Fill the slot of the record being fetched
+  always_ff @(posedge clk) begin
+    if (in_issue) begin
+      slot_rec_q[next_tag_q]   <= in_rec_q;
+      slot_dump_q[next_tag_q]  <= in_dump_q;
+      slot_first_q[next_tag_q] <= !started_q[in_index];
+    end
+    if (base_valid) begin
+      case (base_index)
+        BASE_MODE:    slot_cfg_q[fetch_tag_q].pilot <= base_data[MODE_PILOT_BIT];
+        BASE_NOMINAL: slot_cfg_q[fetch_tag_q].code_nominal <= base_data;
+        BASE_AID:     slot_cfg_q[fetch_tag_q].aid_scale <= base_data[15:0];
+        BASE_MON0: begin
+          slot_cfg_q[fetch_tag_q].sig_thr   <= base_data[7:0];
+          slot_cfg_q[fetch_tag_q].avg_shift <= base_data[11:8];
+          slot_cfg_q[fetch_tag_q].lock_on   <= base_data[23:16];
+          slot_cfg_q[fetch_tag_q].lock_off  <= base_data[31:24];
+        end
+        default:      slot_cfg_q[fetch_tag_q].pli_thr <= base_data[15:0];
+      endcase
+    end
+    if (track_valid) begin
+      slot_track_q[fetch_tag_q][track_index] <= track_data;
+    end
+    if (wide_valid) begin
+      slot_wide_q[fetch_tag_q][wide_index] <= wide_data;
+    end
+  end
+
+  // Feed E1, L1 and P (then VE and VL) to the CORDIC, one a cycle
+  assign cordic_in_valid = feeding_q;
+  assign cordic_in_id    = {in_tag_q, feed_q};
+
+  spt_lp_cordic #(
+      .ID_W(VEC_W + TAG_W)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cordic_in_valid),
+      .in_id    (cordic_in_id),
+      .in_re    (feed_acc_q[0].re),
+      .in_im    (feed_acc_q[0].im),
+      .out_valid(cordic_out_valid),
+      .out_id   (cordic_out_id),
+      .out_mag  (cordic_out_mag),
+      .out_angle(cordic_out_angle)
+  );
+
+  assign {cordic_out_tag, cordic_out_vec} = cordic_out_id;
+
+  always_ff @(posedge clk) begin
+    if (cordic_out_valid && (cordic_out_vec == VEC_E1)) begin
+      early_q <= cordic_out_mag;
+    end
+  end
+
+  spt_lp_div #(
+      .ID_W(TAG_W)
+  ) u_div (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cordic_out_valid && (cordic_out_vec == VEC_L1)),
+      .in_id    (cordic_out_tag),
+      .in_early (early_q),
+      .in_late  (cordic_out_mag),
+      .out_valid(div_out_valid),
+      .out_id   (div_out_tag),
+      .out_disc (div_out_disc)
+  );
+
+  // Collect the prompt vector, the discriminator and the monitor results
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_prompt_q <= '0;
+    end else begin
+      if (in_issue) begin
+        slot_prompt_q[next_tag_q] <= 1'b0;
+      end
+      if (cordic_out_valid && (cordic_out_vec == VEC_P)) begin
+        slot_prompt_q[cordic_out_tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cordic_out_valid && (cordic_out_vec == VEC_P)) begin
+      slot_mag_q[cordic_out_tag]   <= cordic_out_mag;
+      slot_theta_q[cordic_out_tag] <= cordic_out_angle;
+    end
+    if (div_out_valid) begin
+      slot_disc_q[div_out_tag] <= div_out_disc;
+    end
+    if (post_valid_q[0]) begin
+      slot_error_q[request_tag] <= request_error;
+    end
+    if (mon_bus.rsp_valid) begin
+      slot_code_lock_q[mon_bus.rsp_tag]    <= mon_bus.rsp_code_lock;
+      slot_carrier_lock_q[mon_bus.rsp_tag] <= mon_bus.rsp_carrier_lock;
+      slot_cn0_q[mon_bus.rsp_tag]          <= mon_bus.rsp_cn0;
+      slot_sat_q[mon_bus.rsp_tag]          <= mon_bus.rsp_sat;
+    end
+  end
+
+  // Fixed pipeline from entry to retirement
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < POST_STAGES; s++) begin
+        post_valid_q[s] <= 1'b0;
+      end
+    end else begin
+      post_valid_q[0] <= entry;
+      for (int s = 1; s < POST_STAGES; s++) begin
+        post_valid_q[s] <= post_valid_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    post_tag_q[0]    <= wait_tag_q;
+    post_marker_q[0] <= wait_marker_q;
+    for (int s = 1; s < POST_STAGES; s++) begin
+      post_tag_q[s]    <= post_tag_q[s-1];
+      post_marker_q[s] <= post_marker_q[s-1];
+    end
+  end
+
+  // Phase error, then the monitor request
+  assign request_tag = post_tag_q[0];
+  assign request_error = slot_cfg_q[request_tag].pilot ? slot_theta_q[request_tag] : costas_wrap(
+      slot_theta_q[request_tag]
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mon_bus.req_valid <= 1'b0;
+    end else begin
+      mon_bus.req_valid <= post_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mon_bus.req_marker      <= post_marker_q[0];
+    mon_bus.req_tag         <= request_tag;
+    mon_bus.req_channel     <= slot_rec_q[request_tag].channel;
+    mon_bus.req_first       <= slot_first_q[request_tag];
+    mon_bus.req_mag         <= slot_mag_q[request_tag];
+    mon_bus.req_phase_error <= request_error;
+    mon_bus.req_nsamp       <= slot_dump_q[request_tag].nsamp;
+    mon_bus.req_power_ref   <= slot_dump_q[request_tag].power_ref;
+    mon_bus.req_sat         <= slot_dump_q[request_tag].sat;
+    mon_bus.req_sig_thr     <= slot_cfg_q[request_tag].sig_thr;
+    mon_bus.req_avg_shift   <= slot_cfg_q[request_tag].avg_shift;
+    mon_bus.req_lock_on     <= slot_cfg_q[request_tag].lock_on;
+    mon_bus.req_lock_off    <= slot_cfg_q[request_tag].lock_off;
+    mon_bus.req_pli_thr     <= slot_cfg_q[request_tag].pli_thr;
+  end
+
+  spt_mon #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .TAG_W       (TAG_W)
+  ) u_mon (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .mon  (mon_bus)
+  );
+
+  // Filters with the coefficient set that the carrier lock selects
+  assign filter_tag = post_tag_q[FILTER_STAGE];
+
+  always_comb begin
+    for (int k = 0; k < NUM_COEF; k++) begin
+      filter_coef[k] = slot_carrier_lock_q[filter_tag] ? slot_track_q[filter_tag][k]
+                                                      : slot_wide_q[filter_tag][k];
+    end
+  end
+
+  spt_lp_filt #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_filt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (post_valid_q[FILTER_STAGE] && !post_marker_q[FILTER_STAGE]),
+      .in_channel      (slot_rec_q[filter_tag].channel),
+      .in_first        (slot_first_q[filter_tag]),
+      .in_pilot        (slot_cfg_q[filter_tag].pilot),
+      .in_theta        (slot_theta_q[filter_tag]),
+      .in_phase_error  (slot_error_q[filter_tag]),
+      .in_disc         (slot_disc_q[filter_tag]),
+      .in_carrier_rate (slot_rec_q[filter_tag].carrier_rate),
+      .in_coef         (filter_coef),
+      .in_aid_scale    (slot_cfg_q[filter_tag].aid_scale),
+      .in_code_nominal (slot_cfg_q[filter_tag].code_nominal),
+      .out_valid       (filter_out_valid),
+      .out_carrier_rate(filter_carrier_rate),
+      .out_code_rate   (filter_code_rate)
+  );
+
+  // Retire: write the outputs unless a session change killed the record
+  assign retire_tag = post_tag_q[RETIRE_STAGE];
+  assign retire = post_valid_q[RETIRE_STAGE];
+  assign retire_dump = filter_out_valid;
+  assign retire_rec = slot_rec_q[retire_tag];
+  assign retire_marker = retire && (retire_rec.kind == REC_MARKER);
+  assign retire_index = INDEX_W'(retire_rec.channel);
+  assign retire_killed = slot_killed_q[retire_tag]
+                      || (cfg.sess_valid && (sess_index == retire_index));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        upd_valid_q[e] <= 1'b0;
+      end
+      stat_valid_q <= 1'b0;
+      rec_valid_q  <= 1'b0;
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        upd_valid_q[e] <= retire_dump && !retire_killed
+                       && (retire_rec.channel[CHANNEL_W-1:SLOT_W] == ENGINE_W'(e));
+      end
+      stat_valid_q <= retire_dump && !retire_killed;
+      rec_valid_q  <= retire_marker && !retire_killed;
+    end
+  end
+
+  always_comb begin
+    retire_flags                    = '0;
+    retire_flags[FLAG_CODE_LOCK]    = slot_code_lock_q[retire_tag];
+    retire_flags[FLAG_CARRIER_LOCK] = slot_carrier_lock_q[retire_tag];
+    retire_flags[FLAG_SATURATION]   = slot_sat_q[retire_tag];
+    retire_flags[FLAG_PILOT]        = slot_cfg_q[retire_tag].pilot;
+  end
+
+  always_ff @(posedge clk) begin
+    upd_q <= '{
+        slot: retire_rec.channel[SLOT_W-1:0],
+        session: retire_rec.session,
+        apply_block: retire_rec.sample[SAMPLE_TAG_W-1:OFFSET_W] + BLOCK_TAG_W'(2),
+        code_rate: filter_code_rate,
+        carrier_rate: filter_carrier_rate,
+        code_step: '0
+    };
+    stat_q <= '{
+        channel: retire_rec.channel,
+        session: retire_rec.session,
+        gen: retire_rec.gen,
+        code_lock: slot_code_lock_q[retire_tag],
+        carrier_lock: slot_carrier_lock_q[retire_tag],
+        side_peak: 1'b0,
+        recovery: 1'b0,
+        failed: 1'b0,
+        cn0: slot_cn0_q[retire_tag]
+    };
+    rec_q <= '{
+        channel: retire_rec.channel,
+        session: retire_rec.session,
+        gen: retire_rec.gen,
+        sample : retire_rec.sample,
+        code_chip: retire_rec.code_chip,
+        code_frac: retire_rec.code_frac,
+        sec_index: retire_rec.sec_index,
+        carrier_phase: retire_rec.carrier_phase,
+        carrier_cycles: retire_rec.carrier_cycles,
+        carrier_rate: retire_rec.carrier_rate,
+        code_rate: retire_rec.code_rate,
+        corr_count: retire_rec.corr_count,
+        cn0: slot_cn0_q[retire_tag],
+        flags: retire_flags
+    };
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_upd
+    assign upd[e].valid = upd_valid_q[e];
+    assign upd[e].upd   = upd_q;
+  end
+
+  // The generation of a session notice is not needed here
+  assign unused_sess_gen = ^cfg.sess_gen;
+
+  assign stat.valid      = stat_valid_q;
+  assign stat.status     = stat_q;
+  assign rec.valid       = rec_valid_q;
+  assign rec.rec         = rec_q;
+
+endmodule

@@ -1,0 +1,156 @@
+// Configuration store of the loop processor, three RAMs read in parallel
+
+module spt_lp_fetch
+  import spt_pkg::*;
+  import spt_lp_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Word writes from the registers
+    input logic                  cfg_valid,
+    input logic [ CHANNEL_W-1:0] cfg_channel,
+    input logic                  cfg_bank,
+    input logic [CFG_WORD_W-1:0] cfg_word,
+    input logic [          31:0] cfg_data,
+
+    // Read of one channel and bank
+    input  logic                 rd_start,
+    input  logic [CHANNEL_W-1:0] rd_channel,
+    input  logic                 rd_bank,
+    output logic                 rd_busy,
+
+    output logic                     base_valid,
+    output logic  [BASE_INDEX_W-1:0] base_index,
+    output logic  [            31:0] base_data,
+    output logic                     track_valid,
+    output logic  [COEF_INDEX_W-1:0] track_index,
+    output coef_t                    track_data,
+    output logic                     wide_valid,
+    output logic  [COEF_INDEX_W-1:0] wide_index,
+    output coef_t                    wide_data
+);
+
+  localparam int unsigned WORD_MODE = CH_MODE / 4;
+  localparam int unsigned WORD_NOMINAL = CH_CODE_NOMINAL / 4;
+  localparam int unsigned WORD_AID = CH_AID / 4;
+  localparam int unsigned WORD_MON0 = CH_MON0 / 4;
+  localparam int unsigned WORD_MON1 = CH_MON1 / 4;
+  localparam int unsigned WORD_TRACK = CH_COEF_TRACK / 4;
+  localparam int unsigned WORD_WIDE = CH_COEF_WIDE / 4;
+
+  logic                           base_wr_q;
+  logic                           track_wr_q;
+  logic                           wide_wr_q;
+  logic        [   CHANNEL_W-1:0] channel_q;
+  logic                           bank_q;
+  logic        [BASE_INDEX_W-1:0] base_index_q;
+  logic        [COEF_INDEX_W-1:0] coef_index_q;
+  logic        [            31:0] data_q;
+  logic                           base_busy;
+  logic                           track_busy;
+  logic                           wide_busy;
+  int unsigned                    word;
+
+  assign word = int'(cfg_word);
+
+  // Sort the words by RAM, dropping those the loop processor does not use
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      base_wr_q  <= 1'b0;
+      track_wr_q <= 1'b0;
+      wide_wr_q  <= 1'b0;
+    end else begin
+      base_wr_q  <= cfg_valid
+                 && (word inside {WORD_MODE, WORD_NOMINAL, WORD_AID, WORD_MON0, WORD_MON1});
+      track_wr_q <= cfg_valid && (word >= WORD_TRACK) && (word < WORD_TRACK + NUM_COEF);
+      wide_wr_q <= cfg_valid && (word >= WORD_WIDE) && (word < WORD_WIDE + NUM_COEF);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    channel_q <= cfg_channel;
+    bank_q    <= cfg_bank;
+    data_q    <= cfg_data;
+    case (word)
+      WORD_NOMINAL: base_index_q <= BASE_NOMINAL;
+      WORD_AID:     base_index_q <= BASE_AID;
+      WORD_MON0:    base_index_q <= BASE_MON0;
+      WORD_MON1:    base_index_q <= BASE_MON1;
+      default:      base_index_q <= BASE_MODE;
+    endcase
+    if (word >= WORD_WIDE) begin
+      coef_index_q <= COEF_INDEX_W'(word - WORD_WIDE);
+    end else begin
+      coef_index_q <= COEF_INDEX_W'(word - WORD_TRACK);
+    end
+  end
+
+  spt_lp_cfg #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .WIDTH       (32),
+      .WORDS       (BASE_WORDS)
+  ) u_base (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid  (base_wr_q),
+      .wr_channel(channel_q),
+      .wr_bank   (bank_q),
+      .wr_index  (base_index_q),
+      .wr_data   (data_q),
+      .rd_start  (rd_start),
+      .rd_channel(rd_channel),
+      .rd_bank   (rd_bank),
+      .rd_busy   (base_busy),
+      .out_valid (base_valid),
+      .out_index (base_index),
+      .out_data  (base_data)
+  );
+
+  spt_lp_cfg #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .WIDTH       (COEF_W),
+      .WORDS       (NUM_COEF)
+  ) u_track (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid  (track_wr_q),
+      .wr_channel(channel_q),
+      .wr_bank   (bank_q),
+      .wr_index  (coef_index_q),
+      .wr_data   (data_q[COEF_W-1:0]),
+      .rd_start  (rd_start),
+      .rd_channel(rd_channel),
+      .rd_bank   (rd_bank),
+      .rd_busy   (track_busy),
+      .out_valid (track_valid),
+      .out_index (track_index),
+      .out_data  (track_data)
+  );
+
+  spt_lp_cfg #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .WIDTH       (COEF_W),
+      .WORDS       (NUM_COEF)
+  ) u_wide (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid  (wide_wr_q),
+      .wr_channel(channel_q),
+      .wr_bank   (bank_q),
+      .wr_index  (coef_index_q),
+      .wr_data   (data_q[COEF_W-1:0]),
+      .rd_start  (rd_start),
+      .rd_channel(rd_channel),
+      .rd_bank   (rd_bank),
+      .rd_busy   (wide_busy),
+      .out_valid (wide_valid),
+      .out_index (wide_index),
+      .out_data  (wide_data)
+  );
+
+  assign rd_busy = base_busy || track_busy || wide_busy;
+
+endmodule

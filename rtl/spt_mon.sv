@@ -1,0 +1,556 @@
+// Lock monitor
+
+module spt_mon
+  import spt_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 64,
+    parameter int unsigned TAG_W = 2
+) (
+    input logic          clk,
+    input logic          rst_n,
+          spt_mon_if.mon mon
+);
+
+  localparam int unsigned POWER_SQ_W = 2 * MAG_W;
+  localparam int unsigned DIFF_W = POWER_SQ_W + 1;
+  localparam int unsigned FLOOR_PROD_W = NSAMP_W + POWER_W;
+  localparam int unsigned FLOOR_FULL_W = FLOOR_PROD_W + 7;
+  localparam int unsigned FLOOR_W = FLOOR_FULL_W - NOISE_SHIFT;
+  localparam int unsigned THR_W = FLOOR_W + 8;
+  localparam int unsigned PLI_W = 24;
+  localparam int unsigned LOG_W = 14;
+  localparam int unsigned Q_W = 16;
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned CN0_W = 16;
+  localparam int unsigned ADDR_W = $clog2(NUM_CHANNELS);
+  localparam int unsigned HALF_MAG_W = MAG_W / 2;
+  localparam int unsigned SAMPLE_RATE = 38_400_000;
+  localparam int unsigned CN0_SCALE = 771;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+
+  // Pipeline stages: state read, marker answer, dump answer and write-back
+  localparam int unsigned READ_STAGE = 2;
+  localparam int unsigned MARKER_STAGE = 4;
+  localparam int unsigned LAST = 14;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] code_present;
+    logic [COUNT_W-1:0] code_absent;
+    logic               code_lock;
+    logic [COUNT_W-1:0] carrier_present;
+    logic [COUNT_W-1:0] carrier_absent;
+    logic               carrier_lock;
+  } lock_state_t;
+
+  typedef struct packed {
+    logic [POWER_SQ_W-1:0] power;
+    logic [PLI_W-1:0]      pli;
+    lock_state_t           locks;
+    logic [CN0_W-1:0]      cn0;
+    logic                  sat;
+  } mon_state_t;
+
+  // Log code L(x) = 256 e + f, e the leading one position and f the eight bits below it
+  function automatic logic [LOG_W-1:0] log_code(input logic [63:0] x);
+    logic [5:0] lead;
+    logic [7:0] below;
+    lead = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (x[i]) begin
+        lead = 6'(i);
+      end
+    end
+    below = 8'({x, 8'b0} >> lead);
+    return {lead, below};
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_up(input logic [COUNT_W-1:0] count);
+    return (count == COUNT_MAX) ? count : count + 1'b1;
+  endfunction
+
+  localparam logic [LOG_W-1:0] LOG_RATE = log_code(64'(SAMPLE_RATE));
+
+  logic                           valid_q              [          LAST];
+  mon_state_t                     ram_rdata;
+  mon_state_t                     ram_wdata;
+  logic                           ram_we;
+  logic                           ram_read;
+  logic        [      ADDR_W-1:0] ram_addr;
+  logic                           marker_write;
+  logic                           dump_write;
+
+  // Request fields carried along, indexed by stage
+  logic                           marker_q             [1:MARKER_STAGE];
+  logic        [       TAG_W-1:0] tag_q                [        1:LAST];
+  logic        [      ADDR_W-1:0] channel_q            [        1:LAST];
+  logic                           first_q              [           1:6];
+  logic                           sat_q                [           1:3];
+  logic        [             7:0] sig_thr_q            [           1:8];
+  logic        [             3:0] avg_shift_q          [           1:5];
+  logic        [             7:0] lock_on_q            [          1:13];
+  logic        [             7:0] lock_off_q           [          1:13];
+  logic        [            15:0] pli_thr_q            [           1:5];
+
+  // Power, noise-floor and phase inputs
+  logic        [HALF_MAG_W*2-1:0] mag_high_sq_1;
+  logic        [HALF_MAG_W*2-1:0] mag_cross_1;
+  logic        [HALF_MAG_W*2-1:0] mag_low_sq_1;
+  logic        [            23:0] floor_a_1;
+  logic        [            23:0] floor_b_1;
+  logic        [            25:0] floor_c_1;
+  logic        [            23:0] floor_d_1;
+  logic        [            17:0] floor_e_1;
+  logic        [       ANGLE_W:0] error_abs_1;
+  logic        [     NSAMP_W-1:0] nsamp_1;
+  logic        [            31:0] floor_ab_2;
+  logic        [            26:0] floor_cd_2;
+  logic        [            17:0] floor_e_2;
+  logic        [       PLI_W-1:0] pli_in_q             [           2:4];
+  logic        [       LOG_W-1:0] log_nsamp_2;
+  logic signed [         LOG_W:0] log_rate_q           [          3:11];
+  logic        [  POWER_SQ_W-1:0] power_3;
+  logic        [  POWER_SQ_W-1:0] power_q              [           4:6];
+  logic        [FLOOR_PROD_W-1:0] floor_prod_4;
+  logic        [FLOOR_PROD_W-1:0] floor_prod_q         [           5:6];
+  logic        [FLOOR_FULL_W-1:0] floor_part_6;
+  logic        [FLOOR_FULL_W-1:0] floor_full_8;
+  logic        [     FLOOR_W-1:0] floor_8;
+
+  // State and its updates
+  lock_state_t                    locks_q              [          4:13];
+  logic                           state_sat_q          [          4:13];
+  logic        [       CN0_W-1:0] cn0_4;
+  logic        [  POWER_SQ_W-1:0] pp_old_q             [           4:6];
+  logic        [       PLI_W-1:0] pli_old_4;
+  logic signed [         PLI_W:0] pli_diff_4;
+  logic signed [      DIFF_W-1:0] power_diff_5;
+  logic        [  POWER_SQ_W-1:0] power_step_6;
+  logic        [  POWER_SQ_W-1:0] pp_base_6;
+  logic        [  POWER_SQ_W-1:0] pp_add_6;
+  logic        [  POWER_SQ_W-1:0] pp_8;
+  logic        [  POWER_SQ_W-1:0] pp_q                 [          9:13];
+  logic        [       PLI_W-1:0] pli_q                [          5:13];
+  logic                           phase_good_q         [          6:13];
+
+  // Presence, C/N0
+  logic        [            23:0] thr_low_9;
+  logic        [            23:0] thr_mid_9;
+  logic        [            15:0] thr_high_9;
+  logic                           floor_zero_9;
+  logic                           floor_zero_10;
+  logic        [       LOG_W-1:0] log_floor_q          [          9:11];
+  logic signed [      DIFF_W-1:0] signal_10;
+  logic        [       THR_W-1:0] thr_11;
+  logic                           cn0_valid_q          [         11:13];
+  logic        [       LOG_W-1:0] log_signal_11;
+  logic                           above_high_12;
+  logic                           equal_high_12;
+  logic                           above_low_12;
+  logic signed [         Q_W-1:0] q_12;
+  logic signed [      Q_W+10-1:0] q_scaled_13;
+  logic                           present;
+  logic        [     COUNT_W-1:0] code_present_next;
+  logic        [     COUNT_W-1:0] code_absent_next;
+  logic                           code_lock_next;
+  logic        [     COUNT_W-1:0] carrier_present_next;
+  logic        [     COUNT_W-1:0] carrier_absent_next;
+  logic                           carrier_lock_next;
+  logic                           phase_ok;
+  logic signed [         Q_W+1:0] cn0_wide;
+  logic        [       CN0_W-1:0] cn0_next;
+  mon_state_t                     state_14;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < LAST; s++) begin
+        valid_q[s] <= 1'b0;
+      end
+    end else begin
+      valid_q[0] <= mon.req_valid;
+      for (int s = 1; s < LAST; s++) begin
+        valid_q[s] <= valid_q[s-1];
+      end
+      // Markers leave once answered
+      valid_q[MARKER_STAGE] <= valid_q[MARKER_STAGE-1] && !marker_q[MARKER_STAGE];
+    end
+  end
+
+  // Carry the request fields
+  always_ff @(posedge clk) begin
+    marker_q[1]    <= mon.req_marker;
+    tag_q[1]       <= mon.req_tag;
+    channel_q[1]   <= ADDR_W'(mon.req_channel);
+    first_q[1]     <= mon.req_first;
+    sat_q[1]       <= mon.req_sat;
+    sig_thr_q[1]   <= mon.req_sig_thr;
+    avg_shift_q[1] <= mon.req_avg_shift;
+    lock_on_q[1]   <= mon.req_lock_on;
+    lock_off_q[1]  <= mon.req_lock_off;
+    pli_thr_q[1]   <= mon.req_pli_thr;
+    for (int s = 2; s <= MARKER_STAGE; s++) begin
+      marker_q[s] <= marker_q[s-1];
+    end
+    for (int s = 2; s <= LAST; s++) begin
+      tag_q[s]     <= tag_q[s-1];
+      channel_q[s] <= channel_q[s-1];
+    end
+    for (int s = 2; s <= 13; s++) begin
+      lock_on_q[s]  <= lock_on_q[s-1];
+      lock_off_q[s] <= lock_off_q[s-1];
+    end
+    for (int s = 2; s <= 8; s++) begin
+      sig_thr_q[s] <= sig_thr_q[s-1];
+    end
+    for (int s = 2; s <= 6; s++) begin
+      first_q[s] <= first_q[s-1];
+    end
+    for (int s = 2; s <= 5; s++) begin
+      avg_shift_q[s] <= avg_shift_q[s-1];
+      pli_thr_q[s]   <= pli_thr_q[s-1];
+    end
+    for (int s = 2; s <= 3; s++) begin
+      sat_q[s] <= sat_q[s-1];
+    end
+  end
+
+  // Square the magnitude, multiply the sample count by the power in 16x8 parts
+  always_ff @(posedge clk) begin
+    mag_high_sq_1 <= mon.req_mag[MAG_W-1:HALF_MAG_W] * mon.req_mag[MAG_W-1:HALF_MAG_W];
+    mag_cross_1 <= mon.req_mag[MAG_W-1:HALF_MAG_W] * mon.req_mag[HALF_MAG_W-1:0];
+    mag_low_sq_1 <= mon.req_mag[HALF_MAG_W-1:0] * mon.req_mag[HALF_MAG_W-1:0];
+    floor_a_1 <= mon.req_nsamp[15:0] * mon.req_power_ref[7:0];
+    floor_b_1 <= mon.req_nsamp[15:0] * mon.req_power_ref[15:8];
+    floor_c_1 <= mon.req_nsamp[15:0] * mon.req_power_ref[POWER_W-1:16];
+    floor_d_1 <= mon.req_nsamp[NSAMP_W-1:16] * mon.req_power_ref[15:0];
+    floor_e_1 <= mon.req_nsamp[NSAMP_W-1:16] * mon.req_power_ref[POWER_W-1:16];
+    error_abs_1   <= (mon.req_phase_error < 0) ? -(ANGLE_W + 1)'(mon.req_phase_error)
+                                               : (ANGLE_W + 1)'(mon.req_phase_error);
+    nsamp_1 <= mon.req_nsamp;
+  end
+
+  // pw = |P|^2
+  spt_lp_add #(
+      .WIDTH(POWER_SQ_W)
+  ) u_power (
+      .clk(clk),
+      .a  ({mag_high_sq_1, mag_low_sq_1}),
+      .b  (POWER_SQ_W'(mag_cross_1) << (HALF_MAG_W + 1)),
+      .sum(power_3)
+  );
+
+  always_ff @(posedge clk) begin
+    floor_ab_2  <= 32'(floor_a_1) + (32'(floor_b_1) << 8);
+    floor_cd_2  <= 27'(floor_c_1) + 27'(floor_d_1);
+    floor_e_2   <= floor_e_1;
+    log_nsamp_2 <= log_code(64'(nsamp_1));
+  end
+
+  // nsamp * power_ref
+  spt_lp_add #(
+      .WIDTH(FLOOR_PROD_W)
+  ) u_floor_prod (
+      .clk(clk),
+      .a  ({floor_e_2, floor_ab_2}),
+      .b  (FLOOR_PROD_W'(floor_cd_2) << 16),
+      .sum(floor_prod_4)
+  );
+
+  // Times 114, as 128 + 2 - 16, then the shift
+  spt_lp_add #(
+      .WIDTH(FLOOR_FULL_W)
+  ) u_floor_part (
+      .clk(clk),
+      .a  (FLOOR_FULL_W'(floor_prod_4) << 7),
+      .b  (FLOOR_FULL_W'(floor_prod_4) << 1),
+      .sum(floor_part_6)
+  );
+
+  spt_lp_add #(
+      .WIDTH   (FLOOR_FULL_W),
+      .SUBTRACT(1'b1)
+  ) u_floor_full (
+      .clk(clk),
+      .a  (floor_part_6),
+      .b  (FLOOR_FULL_W'(floor_prod_q[6]) << 4),
+      .sum(floor_full_8)
+  );
+
+  assign floor_8 = FLOOR_W'(floor_full_8 >> NOISE_SHIFT);
+
+  always_ff @(posedge clk) begin
+    power_q[4] <= power_3;
+    for (int s = 5; s <= 6; s++) begin
+      power_q[s] <= power_q[s-1];
+    end
+    floor_prod_q[5] <= floor_prod_4;
+    floor_prod_q[6] <= floor_prod_q[5];
+    pli_in_q[2] <= PLI_W'(error_abs_1) << 8;
+    for (int s = 3; s <= 4; s++) begin
+      pli_in_q[s] <= pli_in_q[s-1];
+    end
+    log_rate_q[3] <= $signed({1'b0, LOG_RATE}) - $signed({1'b0, log_nsamp_2});
+    for (int s = 4; s <= 11; s++) begin
+      log_rate_q[s] <= log_rate_q[s-1];
+    end
+  end
+
+  // Read the state, or take zeros on the first dump of a session
+  assign ram_read = valid_q[READ_STAGE-1];
+
+  always_ff @(posedge clk) begin
+    if (first_q[3]) begin
+      locks_q[4]     <= '0;
+      state_sat_q[4] <= 1'b0;
+      cn0_4          <= '0;
+      pp_old_q[4]    <= '0;
+      pli_old_4      <= '0;
+    end else begin
+      locks_q[4]     <= ram_rdata.locks;
+      state_sat_q[4] <= ram_rdata.sat;
+      cn0_4          <= ram_rdata.cn0;
+      pp_old_q[4]    <= ram_rdata.power;
+      pli_old_4      <= ram_rdata.pli;
+    end
+    pli_diff_4  <= $signed({1'b0, pli_in_q[3]}) - $signed({1'b0, ram_rdata.pli});
+
+    // Carry the stored state, adding this dump's saturation flag
+    pp_old_q[5] <= pp_old_q[4];
+    pp_old_q[6] <= pp_old_q[5];
+    for (int s = 5; s <= 12; s++) begin
+      locks_q[s] <= locks_q[s-1];
+    end
+    state_sat_q[5] <= state_sat_q[4] || sat_q[3];
+    for (int s = 6; s <= 13; s++) begin
+      state_sat_q[s] <= state_sat_q[s-1];
+    end
+
+    // Count code lock
+    locks_q[13]              <= locks_q[12];
+    locks_q[13].code_present <= code_present_next;
+    locks_q[13].code_absent  <= code_absent_next;
+    locks_q[13].code_lock    <= code_lock_next;
+  end
+
+  // pp = pp + ((pw - pp) >>> AVG_SHIFT), or pw on the first dump
+  spt_lp_add #(
+      .WIDTH   (DIFF_W),
+      .SUBTRACT(1'b1)
+  ) u_power_diff (
+      .clk(clk),
+      .a  ({1'b0, power_3}),
+      .b  ({1'b0, ram_rdata.power}),
+      .sum(power_diff_5)
+  );
+
+  always_ff @(posedge clk) begin
+    power_step_6 <= POWER_SQ_W'(power_diff_5 >>> avg_shift_q[5]);
+  end
+
+  assign pp_base_6 = first_q[6] ? power_q[6] : pp_old_q[6];
+  assign pp_add_6  = first_q[6] ? '0 : power_step_6;
+
+  spt_lp_add #(
+      .WIDTH(POWER_SQ_W)
+  ) u_pp (
+      .clk(clk),
+      .a  (pp_base_6),
+      .b  (pp_add_6),
+      .sum(pp_8)
+  );
+
+  // pli = pli + (((|pe| << 8) - pli) >>> AVG_SHIFT), or |pe| << 8 on the first dump
+  always_ff @(posedge clk) begin
+    pli_q[5] <= first_q[4] ? pli_in_q[4] : PLI_W'($signed(
+        {1'b0, pli_old_4}
+    ) + (pli_diff_4 >>> avg_shift_q[4]));
+    phase_good_q[6] <= pli_q[5] < {pli_thr_q[5], 8'b0};
+    for (int s = 6; s <= 13; s++) begin
+      pli_q[s] <= pli_q[s-1];
+    end
+    for (int s = 7; s <= 13; s++) begin
+      phase_good_q[s] <= phase_good_q[s-1];
+    end
+  end
+
+  // The signal above the floor and the threshold products
+  spt_lp_add #(
+      .WIDTH   (DIFF_W),
+      .SUBTRACT(1'b1)
+  ) u_signal (
+      .clk(clk),
+      .a  ({1'b0, pp_8}),
+      .b  (DIFF_W'(floor_8)),
+      .sum(signal_10)
+  );
+
+  always_ff @(posedge clk) begin
+    thr_low_9      <= sig_thr_q[8] * floor_8[15:0];
+    thr_mid_9      <= sig_thr_q[8] * floor_8[31:16];
+    thr_high_9     <= sig_thr_q[8] * floor_8[FLOOR_W-1:32];
+    floor_zero_9   <= floor_8 == '0;
+    floor_zero_10  <= floor_zero_9;
+    log_floor_q[9] <= log_code(64'(floor_8));
+    for (int s = 10; s <= 11; s++) begin
+      log_floor_q[s] <= log_floor_q[s-1];
+    end
+    pp_q[9] <= pp_8;
+    for (int s = 10; s <= 13; s++) begin
+      pp_q[s] <= pp_q[s-1];
+    end
+  end
+
+  spt_lp_add #(
+      .WIDTH(THR_W)
+  ) u_thr (
+      .clk(clk),
+      .a  ({thr_high_9, 8'b0, thr_low_9}),
+      .b  (THR_W'(thr_mid_9) << 16),
+      .sum(thr_11)
+  );
+
+  always_ff @(posedge clk) begin
+    cn0_valid_q[11] <= (signal_10 > 0) && !floor_zero_10;
+    log_signal_11   <= log_code(64'(signal_10[DIFF_W-2:0]));
+    for (int s = 12; s <= 13; s++) begin
+      cn0_valid_q[s] <= cn0_valid_q[s-1];
+    end
+  end
+
+  // Compare 16 pp with the threshold in two halves, sum the logs
+  always_ff @(posedge clk) begin
+    above_high_12 <= {pp_q[11], 4'b0} >> 32 > 64'(thr_11) >> 32;
+    equal_high_12 <= ({pp_q[11], 4'b0} >> 32) == (64'(thr_11) >> 32);
+    above_low_12 <= {pp_q[11][27:0], 4'b0} > thr_11[31:0];
+    q_12 <= Q_W'($signed(
+        {1'b0, log_signal_11}
+    ) - $signed(
+        {1'b0, log_floor_q[11]}
+    ) + log_rate_q[11]);
+  end
+
+  // Decide presence and count code lock
+  assign present = above_high_12 || (equal_high_12 && above_low_12);
+
+  always_comb begin
+    code_present_next = locks_q[12].code_present;
+    code_absent_next  = locks_q[12].code_absent;
+    code_lock_next    = locks_q[12].code_lock;
+    if (present) begin
+      code_present_next = count_up(locks_q[12].code_present);
+      code_absent_next  = '0;
+      if (code_present_next >= lock_on_q[12]) begin
+        code_lock_next = 1'b1;
+      end
+    end else begin
+      code_present_next = '0;
+      code_absent_next  = count_up(locks_q[12].code_absent);
+      if (code_absent_next >= lock_off_q[12]) begin
+        code_lock_next = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    q_scaled_13 <= q_12 * $signed(11'(CN0_SCALE));
+  end
+
+  // Count carrier lock, which needs code lock
+  assign phase_ok = locks_q[13].code_lock && phase_good_q[13];
+
+  always_comb begin
+    carrier_present_next = locks_q[13].carrier_present;
+    carrier_absent_next  = locks_q[13].carrier_absent;
+    carrier_lock_next    = locks_q[13].carrier_lock;
+    if (phase_ok) begin
+      carrier_present_next = count_up(locks_q[13].carrier_present);
+      carrier_absent_next  = '0;
+      if (carrier_present_next >= lock_on_q[13]) begin
+        carrier_lock_next = 1'b1;
+      end
+    end else begin
+      carrier_present_next = '0;
+      carrier_absent_next  = count_up(locks_q[13].carrier_absent);
+      if (carrier_absent_next >= lock_off_q[13]) begin
+        carrier_lock_next = 1'b0;
+      end
+    end
+    if (!locks_q[13].code_lock) begin
+      carrier_lock_next = 1'b0;
+    end
+  end
+
+  // Scale the log ratio to dB-Hz and clamp
+  assign cn0_wide = (Q_W + 2)'(q_scaled_13 >>> 8);
+
+  always_comb begin
+    if (!cn0_valid_q[13] || (cn0_wide < 0)) begin
+      cn0_next = '0;
+    end else if (cn0_wide > $signed((Q_W + 2)'(16'hFFFF))) begin
+      cn0_next = '1;
+    end else begin
+      cn0_next = CN0_W'(cn0_wide);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    state_14 <= '{
+        power: pp_q[13],
+        pli: pli_q[13],
+        locks: '{
+            code_present: locks_q[13].code_present,
+            code_absent: locks_q[13].code_absent,
+            code_lock: locks_q[13].code_lock,
+            carrier_present: carrier_present_next,
+            carrier_absent: carrier_absent_next,
+            carrier_lock: carrier_lock_next
+        },
+        cn0: cn0_next,
+        sat: state_sat_q[13]
+    };
+  end
+
+  // Answer a marker from the stored state, a dump after the update
+  assign marker_write = valid_q[MARKER_STAGE-1] && marker_q[MARKER_STAGE] && !first_q[MARKER_STAGE];
+  assign dump_write = valid_q[LAST-1];
+
+  always_comb begin
+    mon.rsp_valid = (valid_q[MARKER_STAGE-1] && marker_q[MARKER_STAGE]) || dump_write;
+    mon.rsp_tag = dump_write ? tag_q[LAST] : tag_q[MARKER_STAGE];
+    mon.rsp_code_lock = dump_write ? state_14.locks.code_lock : locks_q[MARKER_STAGE].code_lock;
+    mon.rsp_carrier_lock = dump_write ? state_14.locks.carrier_lock
+                                      : locks_q[MARKER_STAGE].carrier_lock;
+    mon.rsp_cn0 = dump_write ? state_14.cn0 : cn0_4;
+    mon.rsp_sat = dump_write ? state_14.sat : state_sat_q[MARKER_STAGE];
+  end
+
+  // Write back, clearing the saturation flag once a record has taken it
+  always_comb begin
+    if (dump_write) begin
+      ram_wdata = state_14;
+      ram_addr  = channel_q[LAST];
+    end else begin
+      ram_wdata = '{
+          power: pp_old_q[MARKER_STAGE],
+          pli: pli_old_4,
+          locks: locks_q[MARKER_STAGE],
+          cn0: cn0_4,
+          sat: 1'b0
+      };
+      ram_addr = marker_write ? channel_q[MARKER_STAGE] : channel_q[READ_STAGE];
+    end
+    ram_we = marker_write || dump_write;
+  end
+
+  spt_ram_sp #(
+      .WIDTH($bits(mon_state_t)),
+      .DEPTH(NUM_CHANNELS)
+  ) u_state (
+      .clk  (clk),
+      .en   (ram_read || ram_we),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+endmodule
