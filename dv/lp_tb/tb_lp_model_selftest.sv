@@ -1,0 +1,263 @@
+// Loop processor model self-test
+
+module tb_lp_model_selftest;
+  import spt_pkg::*;
+  import spt_lp_model_pkg::*;
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input string what, input longint got, input longint want);
+    checks++;
+    if (got != want) begin
+      $display("MISMATCH %s: got %0d, want %0d", what, got, want);
+      errors++;
+    end
+  endtask
+
+  // CORDIC against the spec's arithmetic worked by hand
+  task automatic check_cordic(input int a, input int b, input int want_mag, input int want_angle);
+    logic [MAG_W-1:0] mag;
+    logic signed [ANGLE_W-1:0] angle;
+    cordic(ACC_W'(a), ACC_W'(b), mag, angle);
+    check($sformatf("cordic(%0d, %0d) magnitude", a, b), longint'(mag), want_mag);
+    check($sformatf("cordic(%0d, %0d) angle", a, b), longint'(angle), want_angle);
+  endtask
+
+  function automatic real abs_real(input real x);
+    return x < 0.0 ? -x : x;
+  endfunction
+
+  // CORDIC against double precision, within the iteration and truncation error
+  task automatic check_cordic_real(input int trials);
+    real gain;
+    real true_mag;
+    real true_angle;
+    real angle_err;
+    real worst_mag;
+    real worst_angle;
+    logic [MAG_W-1:0] mag;
+    logic signed [ANGLE_W-1:0] angle;
+    int a;
+    int b;
+    gain = 1.0;
+    for (int i = 0; i < CORDIC_ITER; i++) gain = gain * $sqrt(1.0 + 2.0 ** (-2 * i));
+    worst_mag = 0.0;
+    worst_angle = 0.0;
+    for (int t = 0; t < trials; t++) begin
+      // Draw magnitudes over the whole range, edges included
+      case (t % 4)
+        0: begin a = $signed($urandom) >>> 4; b = $signed($urandom) >>> 4; end
+        1: begin a = $signed($urandom) >>> (4 + $urandom_range(0, 24)); b = $signed($urandom) >>> (4 + $urandom_range(0, 24)); end
+        2: begin a = -(1 << 27); b = ($urandom_range(0, 1) != 0) ? -(1 << 27) : (1 << 27) - 1; end
+        default: begin a = $signed($urandom) >>> 20; b = $signed($urandom) >>> 20; end
+      endcase
+      cordic(ACC_W'(a), ACC_W'(b), mag, angle);
+      true_mag = gain * $sqrt(real'(a) * real'(a) + real'(b) * real'(b));
+      if (abs_real(real'(mag) - true_mag) > 6.0 + 1.0e-5 * true_mag) begin
+        $display("MISMATCH cordic(%0d, %0d) magnitude %0d, double precision %f", a, b, mag, true_mag);
+        errors++;
+      end
+      if (abs_real(real'(mag) - true_mag) > worst_mag) worst_mag = abs_real(real'(mag) - true_mag);
+      if (true_mag > 100000.0) begin
+        true_angle = $atan2(real'(b), real'(a)) / (2.0 * 3.14159265358979) * 65536.0;
+        angle_err = real'(angle) - true_angle;
+        if (angle_err > 32768.0) angle_err -= 65536.0;
+        if (angle_err < -32768.0) angle_err += 65536.0;
+        if (abs_real(angle_err) > 8.0) begin
+          $display("MISMATCH cordic(%0d, %0d) angle %0d, double precision %f", a, b, angle, true_angle);
+          errors++;
+        end
+        if (abs_real(angle_err) > worst_angle) worst_angle = abs_real(angle_err);
+      end
+      checks++;
+    end
+    $display("cordic against double precision: %0d vectors, worst magnitude error %.2f, worst angle error %.2f",
+             trials, worst_mag, worst_angle);
+  endtask
+
+  // Configuration of the filter-step channel
+  task automatic write_bank(spt_lp_model lp, int channel, bit bank, logic [31:0] mon1);
+    logic [31:0] track [NUM_COEF];
+    logic [31:0] wide [NUM_COEF];
+    track = '{(5 << 16) | 30000, (1 << 16) | 700, (8 << 16) | 40000, (3 << 16) | 5000, 20,
+              (6 << 16) | 1000, (2 << 16) | 300};
+    wide = '{(6 << 16) | 30000, (2 << 16) | 700, (9 << 16) | 40000, (4 << 16) | 5000,
+             (1 << 16) | 20, (7 << 16) | 1000, (3 << 16) | 300};
+    for (int w = 0; w < CFG_WORDS; w++) lp.cfg_write(channel, bank, w, 32'h0);
+    lp.cfg_write(channel, bank, CH_CODE_NOMINAL / 4, 114432000);
+    lp.cfg_write(channel, bank, CH_AID / 4, 10894);
+    lp.cfg_write(channel, bank, CH_MON0 / 4, (2 << 24) | (2 << 16) | (2 << 8) | 32);
+    lp.cfg_write(channel, bank, CH_MON1 / 4, mon1);
+    for (int k = 0; k < NUM_COEF; k++) begin
+      lp.cfg_write(channel, bank, CH_COEF_TRACK / 4 + k, track[k]);
+      lp.cfg_write(channel, bank, CH_COEF_WIDE / 4 + k, wide[k]);
+    end
+  endtask
+
+  function automatic dump_rec_t make_dump(int channel, logic [7:0] session, logic [3:0] gen,
+                                          int e_re, int e_im, int l_re, int l_im,
+                                          int p_re, int p_im, int nsamp, int power_ref,
+                                          int carrier_rate);
+    dump_rec_t rec;
+    rec = '0;
+    rec.kind = REC_DUMP;
+    rec.channel = CHANNEL_W'(channel);
+    rec.session = session;
+    rec.gen = gen;
+    rec.sample = {32'd100, 9'd17};
+    rec.code_rate = 114432000;
+    rec.carrier_rate = carrier_rate;
+    rec.acc[CORR_E1] = '{re: ACC_W'(e_re), im: ACC_W'(e_im)};
+    rec.acc[CORR_L1] = '{re: ACC_W'(l_re), im: ACC_W'(l_im)};
+    rec.acc[CORR_P] = '{re: ACC_W'(p_re), im: ACC_W'(p_im)};
+    rec.nsamp = NSAMP_W'(nsamp);
+    rec.power_ref = POWER_W'(power_ref);
+    return rec;
+  endfunction
+
+  task automatic check_step(spt_lp_model lp, dump_rec_t rec, int step, int want_crate,
+                            int want_rate, int want_cn0, bit want_code, bit want_carrier,
+                            longint want_w1, longint want_dll);
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+    $display("filter step %0d: %s", step, lp.trace_string());
+    check($sformatf("step %0d has update", step), has_upd, 1);
+    check($sformatf("step %0d has status", step), has_stat, 1);
+    check($sformatf("step %0d has no record", step), has_rec, 0);
+    check($sformatf("step %0d carrier rate", step), upd.carrier_rate, want_crate);
+    check($sformatf("step %0d code rate", step), longint'(upd.code_rate), longint'(32'(want_rate)));
+    check($sformatf("step %0d apply block", step), upd.apply_block, 102);
+    check($sformatf("step %0d slot", step), upd.slot, rec.channel % 8);
+    check($sformatf("step %0d code step", step), upd.code_step, 0);
+    check($sformatf("step %0d C/N0", step), stat.cn0, want_cn0);
+    check($sformatf("step %0d code lock", step), stat.code_lock, want_code);
+    check($sformatf("step %0d carrier lock", step), stat.carrier_lock, want_carrier);
+    check($sformatf("step %0d w1", step), lp.last.w1, want_w1);
+    check($sformatf("step %0d dll", step), lp.last.dll, want_dll);
+  endtask
+
+  initial begin
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    dump_rec_t rec;
+
+    // Check the CORDIC on the axes and at the corner
+    $display("lp_model_selftest: CORDIC");
+    check_cordic(1000, 0, 1648, -2);
+    check_cordic(0, -1000, 1648, -16386);
+    check_cordic(-1000, 0, 1648, 32766);
+    check_cordic(0, 1000, 1647, 16388);
+    check_cordic(3000, 4000, 8235, 9672);
+    check_cordic(0, 0, 0, 18182);
+    check_cordic(-(1 << 27), -(1 << 27), 312575732, -24578);
+    check_cordic_real(20000);
+
+    // Check the logarithm and the divider
+    $display("lp_model_selftest: L(x) and divider");
+    check("L(38400000)", log_code(38400000), 6436);
+    check("L(1)", log_code(1), 0);
+    check("L(255)", log_code(255), 2046);
+    check("L(256)", log_code(256), 2048);
+    check("L(511)", log_code(511), 2303);
+    check("L(2^63)", log_code(64'h8000_0000_0000_0000), 63 * 256);
+    check("D(1000, 600)", code_disc(1000, 600), 8192);
+    check("D(600, 1000)", code_disc(600, 1000), -8192);
+    check("D(5, 0)", code_disc(5, 0), 32767);
+    check("D(0, 0)", code_disc(0, 0), 0);
+    check("D(123457, 98765)", code_disc(123457, 98765), 3640);
+    check("w(16384)", costas_fold(16384), -16384);
+    check("w(-16385)", costas_fold(-16385), 16383);
+    check("w(-16384)", costas_fold(-16384), -16384);
+    check("T(m=40000 s=9, -3)", coef_term((9 << 16) | 40000, -3), -61440000);
+    check("T(m=65535 s=31, -32768)", coef_term((31 << 16) | 65535, -32768), -(longint'(65535) << 46));
+
+    // Check filter steps of one session, first dump included
+    $display("lp_model_selftest: filter steps");
+    lp = new(64);
+    write_bank(lp, 9, 1'b1, 20000);
+    lp.session(9, 8'd3, 1'b1, 4'd5);
+    check_step(lp, make_dump(9, 3, 5, 300000, 20000, 200000, 15000, 500000, 30000, 38400,
+                             60 * 512 * 256, -123456),
+               1, -122689, 114432669, 16383, 0, 0, -64'sd2071197873456, 64'sd18323200);
+    check_step(lp, make_dump(9, 3, 5, 310000, -20000, 190000, 15000, -40000, 520000, 38400,
+                             60 * 512 * 256, -123456),
+               2, -142675, 114432807, 16404, 1, 0, -64'sd2074558554896, 64'sd40297600);
+    check_step(lp, make_dump(9, 3, 5, 280000, 25000, 230000, -9000, -510000, -30000, 38400,
+                             61 * 512 * 256, -123000),
+               3, -123217, 114432108, 16380, 1, 1, -64'sd2073517500856, 64'sd44867200);
+    check_step(lp, make_dump(9, 3, 5, 280000, 25000, 230000, -9000, 40000, -500000, 38400,
+                             61 * 512 * 256, -123000),
+               4, -133184, 114432102, 16377, 1, 1, -64'sd2075213754616, 64'sd49436800);
+
+    // Check the record completion and the session filter
+    $display("lp_model_selftest: markers and sessions");
+    rec = '0;
+    rec.kind = REC_MARKER;
+    rec.channel = 9;
+    rec.session = 3;
+    rec.gen = 5;
+    rec.sample = {32'd101, 9'd3};
+    rec.code_chip = 77;
+    rec.corr_count = 12345;
+    lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("marker gives a record", has_rec, 1);
+    check("marker gives no update", has_upd, 0);
+    check("record C/N0", mrec.cn0, 16377);
+    check("record flags", mrec.flags, 16'h0003);
+    check("record chip", mrec.code_chip, 77);
+    check("record ccount", mrec.corr_count, 12345);
+    rec.session = 2;
+    lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("stale marker dropped", has_rec, 0);
+    lp.session(9, 8'd4, 1'b0, 4'd5);
+    rec.session = 4;
+    lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("marker of an idle channel dropped", has_rec, 0);
+
+    // Check C/N0 of zero and the lock hysteresis on a fresh channel
+    $display("lp_model_selftest: monitor hysteresis");
+    write_bank(lp, 20, 1'b0, 20000);
+    lp.cfg_write(20, 1'b0, CH_MON0 / 4, (2 << 24) | (1 << 16) | (0 << 8) | 16);
+    lp.cfg_write(20, 1'b0, CH_MODE / 4, 2);
+    lp.session(20, 8'd1, 1'b1, 4'd0);
+    lp.process(make_dump(20, 1, 0, 0, 0, 0, 0, 0, 0, 2048, 60 * 512 * 256, 0),
+               has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("noise dump C/N0", stat.cn0, 0);
+    check("noise dump code lock", stat.code_lock, 0);
+    lp.process(make_dump(20, 1, 0, 0, 0, 0, 0, 1 << 20, 0, 2048, 60 * 512 * 256, 0),
+               has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("signal dump code lock", stat.code_lock, 1);
+    check("signal dump carrier lock (pilot, pe 0)", stat.carrier_lock, 1);
+    lp.process(make_dump(20, 1, 0, 0, 0, 0, 0, 0, 0, 2048, 60 * 512 * 256, 0),
+               has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("one absent dump keeps code lock", stat.code_lock, 1);
+    lp.process(make_dump(20, 1, 0, 0, 0, 0, 0, 0, 0, 2048, 60 * 512 * 256, 0),
+               has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("two absent dumps clear code lock", stat.code_lock, 0);
+    check("carrier lock follows code lock", stat.carrier_lock, 0);
+    rec.channel = 20;
+    rec.session = 1;
+    rec.gen = 0;
+    lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("pilot flag from the marker's generation", mrec.flags[FLAG_PILOT], 1);
+
+    $display("lp_model_selftest: %0d checks, %0d mismatches", checks, errors);
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d mismatches", errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
