@@ -1,0 +1,315 @@
+#!/usr/bin/env python3
+"""Draw the mutant table."""
+import argparse
+import hashlib
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+SEED = "sampit-bb mutants 1"
+PER_CLASS = 15
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "status"]
+HEADER = [
+    "# Mutants: deliberate test bugs. Each row is applied only to a copy of the RTL",
+    "# (build/mutants/<id>/rtl) by dv/mutants/run.py, never to rtl/ itself.",
+    "# Rows are only ever added by dv/mutants/draw.py; a row leaves only when it does",
+    "# not build or its line is gone.",
+]
+
+# Units in draw order, with the files of each
+UNITS = [
+    ("smp", r"spt_smp\.sv"),
+    ("sch", r"spt_sch(_\w+)?\.sv"),
+    ("rep", r"spt_rep(_\w+)?\.sv"),
+    ("cor", r"spt_cor(_\w+)?\.sv"),
+    ("engine", r"spt_(engine|smp_buf)\.sv"),
+    ("lp", r"spt_lp(_\w+)?\.sv"),
+    ("mon", r"spt_mon\.sv"),
+    ("meas", r"spt_meas\.sv"),
+    ("reg", r"spt_reg(_\w+)?\.sv"),
+    ("top", r"spt_top\.sv"),
+]
+
+# Test picked for a line: the first rule of its unit whose pattern occurs in the line
+ENGINE_TESTS = [(r"sat\b|sat_|spt_cor_acc", "eng_saturation"),
+                (r"parity|poison|_err", "eng_parity"),
+                (r"\bsec_|_sec\b|secondary", "eng_secondary"),
+                (r"upd", "eng_update_apply"),
+                (r"pend|switch|gen_|_gen\b|cfg", "eng_config_switch"),
+                (r"overrun", "eng_overrun"),
+                (r"epoch|marker|meas", "eng_epoch_edges"),
+                (r"", "eng_eight_channels")]
+TESTS = {
+    "smp": [(r"count_wr|count_wdata", "top_regs"), (r"", "top_bpsk1_track")],
+    "sch": ENGINE_TESTS,
+    "rep": ENGINE_TESTS,
+    "cor": ENGINE_TESTS,
+    "engine": ENGINE_TESTS,
+    "lp": [(r"", "lp_closed_loop")],
+    "mon": [(r"", "lp_closed_loop")],
+    "meas": [(r"tready|tvalid|outq|loss|drop", "top_record_loss"), (r"", "top_dump_edges")],
+    "reg": [(r"", "top_regs")],
+    "top": [(r"", "top_regs")],
+}
+
+# Control: a condition, a reset branch, a boolean value, a target named by one of these
+# words, or a moved signal whose name ends in one
+CONTROL_WORDS = set("""state valid ready en enable count cnt ptr busy done pend armed arm full empty
+    req request ack grant start stop last first sel take flag wrap fire hit kill load push pop
+    primed err error overrun switch switched use irq live lock run running cancel write read wait""".split())
+DECL = re.compile(r"^(logic|wire|reg|bit|byte|int|integer|longint|localparam|parameter|typedef|"
+                  r"input|output|inout|genvar|struct|enum|function|task|module|import|\w+_[te]\s+\w)\b")
+BOOLEAN = re.compile(r"==|!=|&&|\|\||(?<![<>=-])[<>](?![<>])")
+OPERATORS = ["eq_ne", "relation", "and_or", "plus_minus", "invert", "constant", "drop_term",
+             "swap_branch", "stuck_zero"]
+
+
+def depth_map(text):
+    """Bracket depth (all kinds) and index depth ([] only) at each character."""
+    depth, index, d, i = [], [], 0, 0
+    for c in text:
+        if c in "([{":
+            d += 1
+            i += c == "["
+        depth.append(d)
+        index.append(i)
+        if c in ")]}":
+            d -= 1
+            i -= c == "]"
+    return depth, index
+
+
+def spans(code):
+    """Expression spans of a statement line, [(start, text, kind)] with kind cond or value, or None."""
+    m = re.match(r"^(?:end\s+)?(?:else\s+)?(?:[\w']+\s*:(?!:)\s*)?", code)
+    at = m.end()
+    if re.match(r"(for|while|case|default|foreach)\b", code[at:]):
+        return None
+    out = []
+    if re.match(r"if\s*\(", code[at:]):
+        open_at = code.index("(", at)
+        depth, _ = depth_map(code)
+        close = next((k for k in range(open_at, len(code)) if code[k] == ")" and depth[k] == depth[open_at]), None)
+        if close is None:
+            return None
+        if "rst_n" not in code[open_at:close]:
+            out.append((open_at + 1, code[open_at + 1:close], "cond"))
+        at = close + 1
+        if code[at:].strip() in ("", "begin"):
+            return out or None
+        at += len(code[at:]) - len(code[at:].lstrip())
+    rest = code[at:]
+    a = re.match(r"^((?:assign\s+)?[\w.\[\]:+\-' {},]+?\s*(?:<=|=)\s*)(.+);$", rest) or \
+        re.match(r"^(return\s+)(.+);$", rest)
+    if not a or rest.count("(") != rest.count(")"):
+        return None
+    out.append((at + a.end(1), a.group(2), "value"))
+    return out
+
+
+def find_ops(text, pattern, skip_index=True):
+    depth, index = depth_map(text)
+    return [m for m in re.finditer(pattern, text) if not (skip_index and index[m.start()])]
+
+
+def operand_before(text, k):
+    return re.search(r"[\w)\]}']\s*$", text[:k]) is not None
+
+
+def mutate_span(op, text, kind, lhs):
+    """New text of one expression span under op, or None if op does not apply."""
+    if op == "eq_ne":
+        for m in find_ops(text, r"(?<![=!<>])(==|!=)(?!=)"):
+            return text[:m.start()] + ("!=" if m.group() == "==" else "==") + text[m.end():]
+    if op == "relation":
+        for m in find_ops(text, r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])"):
+            new = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[m.group()]
+            return text[:m.start()] + new + text[m.end():]
+    if op == "and_or":
+        for m in find_ops(text, r"&&|\|\|"):
+            return text[:m.start()] + ("||" if m.group() == "&&" else "&&") + text[m.end():]
+    if op == "plus_minus":
+        for m in find_ops(text, r"(?<![+\-])[+\-](?![+\-:=])"):
+            left = re.search(r"([\w']+|[)\]}])\s*$", text[:m.start()])
+            right = re.match(r"\s*([\w']+)", text[m.end():])
+            if not left or (left.group(1)[0].isupper() and right and not re.search(r"[a-z]", right.group(1))):
+                continue
+            return text[:m.start()] + ("-" if m.group() == "+" else "+") + text[m.end():]
+    if op == "invert":
+        if kind == "cond" or BOOLEAN.search(text) or text.lstrip().startswith("!"):
+            return f"!({text})"
+    if op == "constant":
+        for m in find_ops(text, r"(?<![\w'$.])(\d+)'([bdh])([0-9a-fA-F_]+)|(?<![\w'$.])'([01])(?!\w)"):
+            if m.group(4):
+                return text[:m.start()] + ("'1" if m.group(4) == "0" else "'0") + text[m.end():]
+            width, base = int(m.group(1)), m.group(2)
+            value = int(m.group(3).replace("_", ""), {"b": 2, "d": 10, "h": 16}[base])
+            value = value + 1 if value + 1 < 1 << width else value - 1
+            digits = {"b": format(value, "b"), "d": str(value), "h": format(value, "x")}[base]
+            return text[:m.start()] + f"{width}'{base}{digits}" + text[m.end():]
+    if op == "drop_term":
+        depth, _ = depth_map(text)
+        hits = [m for m in re.finditer(r"\|\||&&|(?<![&|])[&|^](?![&|=])|(?<![+\-])[+\-](?![+\-:=])", text)
+                if depth[m.start()] == 0 and text[m.start()] not in "([{" and operand_before(text, m.start())]
+        if hits and "?" not in text[hits[-1].start():]:
+            return text[:hits[-1].start()].rstrip()
+    if op == "swap_branch":
+        depth, _ = depth_map(text)
+        q = next((k for k, c in enumerate(text) if c == "?" and depth[k] == 0), None)
+        if q is not None:
+            nest, colon = 0, None
+            for k in range(q + 1, len(text)):
+                if depth[k] != depth[q]:
+                    continue
+                if text[k] == "?":
+                    nest += 1
+                elif text[k] == ":" and nest:
+                    nest -= 1
+                elif text[k] == ":":
+                    colon = k
+                    break
+            if colon is not None:
+                a, b = text[q + 1:colon].strip(), text[colon + 1:].strip()
+                if a != b:
+                    return f"{text[:q + 1]} {b} : {a}"
+    if op == "stuck_zero":
+        if kind == "value" and re.search(r"(?<![\w'])[a-z_]\w*", text) and "state" not in lhs:
+            return "'0"
+    return None
+
+
+def mutate(code, op):
+    """New text of a statement line under op, or None."""
+    found = spans(code)
+    if not found:
+        return None
+    lhs = code.split("<=")[0].split("=")[0]
+    for start, text, kind in found:
+        new = mutate_span(op, text, kind, lhs)
+        if new is not None and new != text:
+            return code[:start] + new + code[start + len(text):]
+    return None
+
+
+def candidates():
+    """Statement lines of the units: (file, line number, unit, class, text)."""
+    out = []
+    for path in sorted((ROOT / "rtl").glob("spt_*.sv")):
+        unit = next((u for u, pattern in UNITS if re.fullmatch(pattern, path.name)), None)
+        if unit is None:
+            continue
+        header, reset_depth, depth = False, None, 0
+        for num, raw in enumerate(path.read_text().splitlines(), 1):
+            code = raw.split("//")[0].strip()
+            if re.match(r"module\b", code):
+                header = True
+            if header:
+                header = not code.endswith(");")
+                continue
+            depth -= len(re.findall(r"\bend\b", code))
+            if reset_depth is not None and depth <= reset_depth:
+                reset_depth = None
+            if re.match(r"(end\s+)?(else\s+)?if\s*\(\s*!rst_n\b", code) and code.endswith("begin"):
+                reset_depth = depth
+            depth += len(re.findall(r"\bbegin\b", code))
+            found = None if DECL.match(code) or code.startswith(".") else spans(code)
+            if not found or re.match(r"(assign\s+)?unused", code):
+                continue
+            lhs = code.split("<=")[0].split("=")[0] if found[-1][2] == "value" else ""
+            moved = re.fullmatch(r"[\w.\[\]]*?([a-z]+)(_q)?", found[-1][1])
+            named = CONTROL_WORDS & (set(re.split(r"[^a-z]+", lhs.lower())) | {moved and moved.group(1)})
+            boolean = BOOLEAN.search(found[-1][1]) or found[-1][1].lstrip().startswith("!")
+            in_reset = reset_depth is not None or "rst_n" in code
+            control = found[0][2] == "cond" or in_reset or named or boolean
+            out.append((path.relative_to(ROOT).as_posix(), num, unit,
+                        "control" if control else "datapath", raw.strip()))
+    return out
+
+
+def random_source(key):
+    """Path of a fixed byte stream made from the seed and key, for shuf."""
+    path = ROOT / "build" / "mutants" / "random" / hashlib.sha256(key.encode()).hexdigest()[:16]
+    if not path.exists():
+        path.parent.mkdir(parents=True, exist_ok=True)
+        blocks = (hashlib.sha256(f"{SEED}/{key}/{n}".encode()).digest() for n in range(4096))
+        path.write_bytes(b"".join(blocks))
+    return path
+
+
+def shuffled(items, key):
+    text = "".join(f"{item}\n" for item in items)
+    done = subprocess.run(["shuf", f"--random-source={random_source(key)}"], input=text,
+                          capture_output=True, text=True, check=True)
+    return done.stdout.splitlines()
+
+
+def pick_test(unit, file, text):
+    return next(test for pattern, test in TESTS[unit] if re.search(pattern, f"{file} {text}"))
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__)
+    ap.add_argument("--dry-run", action="store_true", help="print the new rows, leave the table")
+    opt = ap.parse_args()
+
+    # Read the rows already drawn
+    rows = []
+    if TABLE.exists():
+        for line in TABLE.read_text().splitlines():
+            if line and not line.startswith("#") and not line.startswith("id\t"):
+                rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    used = {(r["file"], int(r["line"])) for r in rows}
+    olds = {(r["file"], r["old"]) for r in rows}
+    next_id = 1 + max((int(r["id"][1:]) for r in rows), default=0)
+
+    # Shuffle every candidate once with the fixed seed
+    found = candidates()
+    by_key = {f"{f}:{n}": (f, n, u, c, t) for f, n, u, c, t in found}
+    order = shuffled(sorted(by_key), "lines")
+    print(f"draw: {len(found)} candidate lines, shuffled by shuf with the fixed seed '{SEED}'"
+          f" (the same RTL gives the same draw)")
+
+    # Take lines unit by unit in turn until each class has its share
+    added = []
+    for cls in ("control", "datapath"):
+        have = sum(r["class"] == cls for r in rows)
+        queues = {u: [by_key[k] for k in order if by_key[k][2] == u and by_key[k][3] == cls]
+                  for u, _ in UNITS}
+        while have < PER_CLASS and any(queues.values()):
+            for unit, _ in UNITS:
+                while queues[unit] and have < PER_CLASS:
+                    file, num, _, _, text = queues[unit].pop(0)
+                    if (file, num) in used or (file, text) in olds:
+                        continue
+                    for op in shuffled(OPERATORS, f"{file}:{num}"):
+                        new = mutate(text, op)
+                        if new:
+                            break
+                    else:
+                        continue
+                    row = dict(id=f"m{next_id:03d}", file=file, line=str(num), unit=unit, **{"class": cls},
+                               operator=op, old=text, new=new, test=pick_test(unit, file, text),
+                               status="")
+                    next_id += 1
+                    have += 1
+                    added.append(row)
+                    break
+    if sum(r["class"] == "control" for r in rows + added) < PER_CLASS or \
+            sum(r["class"] == "datapath" for r in rows + added) < PER_CLASS:
+        sys.exit("draw: not enough candidate lines for the table")
+
+    # Append the new rows
+    for row in added:
+        print("\t".join(row[c] for c in COLUMNS))
+    if opt.dry_run:
+        return
+    lines = HEADER + ["\t".join(COLUMNS)] + ["\t".join(r[c] for c in COLUMNS) for r in rows + added]
+    TABLE.write_text("\n".join(lines) + "\n")
+    print(f"draw: {len(added)} row(s) added to {TABLE.relative_to(ROOT)}, {len(rows) + len(added)} in all")
+
+
+if __name__ == "__main__":
+    main()
