@@ -360,6 +360,9 @@ Lock monitor
 The monitor keeps, per channel, the average prompt power, the phase-lock
 indicator and the lock counters. Every test is referenced to a noise floor
 computed from the input power, so pure noise does not look like a signal.
+Every session event clears the channel's counts, both locks, its C/N0 and its
+saturation bit, so a marker of a new session before its first dump reports
+C/N0 0 and no lock.
 
 #. ``pw = |P|^2`` from the CORDIC magnitude (60 bits).
 #. ``nf = (nsamp * power_ref * 114) >> 17``. The factor 114 is the mean of
@@ -384,18 +387,110 @@ computed from the input power, so pure noise does not look like a signal.
    ``q = L(sig) - L(nf) + L(38400000) - L(nsamp)`` and
    ``cn0 = clamp((q * 771) >>> 8, 0, 65535)`` in dB-Hz times 256.
 
-For BPSK-R the PCF energy test and the side-peak watchdog are bypassed,
-because E2 and L2 are always zero, and code lock rests on signal presence
-alone. Recovery of a BPSK-R channel ranks code offsets by early plus late
-power and steps by half the early-late spacing.
+For BPSK-R the PCF energy test, the side-peak watchdog and recovery are
+bypassed, because E2 and L2 are always zero, and code lock rests on signal
+presence alone. Sine-BOC channels add the steps of the next section.
 
-A sine-BOC channel adds the PCF energy test and the VE/VL watchdog. Its
-measurement record is held until the monitor has evaluated
-``MON1.WINDOW`` dumps whose epoch sample follows the measurement sample, and
-the record's lock and side-peak flags come from that evaluation, so that a
-side-peak lock can never leave unflagged. Sine-BOC tracking, recovery and
-these two tests are not built in this release (see the known-issues list in
-the README).
+Sine-BOC tracking
+-----------------
+
+A sine-BOC channel uses the same CORDIC, divider, carrier discriminators,
+filters and lock monitor as BPSK-R. It differs in the code discriminator, the
+kappa ramp, two more monitor tests, cycle-slip flags, recovery and the
+release of its measurement records. The configuration of this section lives in
+the channel's monitor window (see `Registers`_).
+
+PCF discriminator
+   With ``k`` the channel's current kappa (Q0.8, 0 to 255), the loop processor
+   forms, for early (and likewise for late from L1 and L2), the 28-bit signed
+   vectors ``a = (k E1 + 256 E2) >>> 9``, ``b = (256 E1 + k E2) >>> 9`` and
+   ``c = (E1 + E2) >>> 1``, per real and imaginary part. With CORDIC
+   magnitudes, ``R_E = max(0, |a| + |b| - (((256 + k) |c|) >> 8))``. This is
+   the combination of equation (41) of Yao et al., "Pseudo-Correlation-
+   Function-Based Unambiguous Tracking Technique for Sine-BOC Signals"
+   (Section IV.D), scaled by a common factor. The discriminator is formed from
+   ``R_E^2 - R_L^2`` normalized by ``(R_E + R_L)^2``, which is
+   ``D = (R_E - R_L) / (R_E + R_L)`` computed as for BPSK-R with ``e = R_E``
+   and ``l = R_L``.
+
+Kappa ramp
+   At the first dump of a session and at the start of a recovery, ``k`` is set
+   to ``KAPPA.PULL``. After each dump, if code lock is reported and has been
+   reported on the last ``REC1.RAMP_HOLD`` dumps in a row, ``k`` becomes
+   ``min(k + KAPPA.STEP, KAPPA.TRACK)``. A dump uses the ``k`` that stood
+   before it was processed. Records carry the current ``k`` in flag bits
+   15:8.
+
+Energy test
+   The kappa = 0 combination ``q_E = max(0, |E1| + |E2| - 2 |c|)`` (and
+   ``q_L`` likewise) gives the PCF energy ``pe = q_E^2 + q_L^2`` of a dump.
+   Its average ``pa`` is kept like ``pp`` (seeded on the first dump of a
+   session, then ``pa = pa + ((pe - pa) >>> MON0.AVG_SHIFT)``). A dump passes
+   when ``16 pa >= MON2.ENERGY_THR * pp``. Passing and failing dumps drive
+   their own presence and absence counts with ``MON0.LOCK_ON`` and
+   ``MON0.LOCK_OFF``, like code lock. The test is clean while it has not
+   tripped and the last dump passed, and it trips when the failing count
+   reaches ``LOCK_OFF``.
+
+Side-peak watchdog
+   With ``s = max(|VE|, |VL|)``, a dump is side-high when
+   ``16 s > MON2.WD_THR * |P|``. A counter ``w`` counts up on a side-high
+   dump and down to no less than 0 otherwise. The watchdog is clean while
+   ``w`` is 0, and it trips when ``w`` reaches ``MON2.WD_LIMIT``. In a build
+   without VE and VL the watchdog is always clean.
+
+Reported lock
+   Code lock is reported only while presence holds the lock and both the
+   energy test and the watchdog are clean. The side-peak flag is set on any
+   dump on which either is not clean. The only latency between a slip and the
+   flag is therefore the one dump that sees it, and record release (below)
+   covers that dump.
+
+Cycle slips
+   A dump flags a cycle slip when carrier lock was set before it and
+   ``|pe| >= MON2.SLIP_THR << 8`` (phase error, cycles times 2^16). The record
+   flag is the OR of the flags since the channel's previous record. This
+   applies to BPSK-R channels too.
+
+Recovery
+   Recovery starts when code lock has not been reported within ``REC1.WAIT``
+   dumps of the first dump of a session or of the end of the last recovery,
+   when code lock is lost, or when the energy test or the watchdog trips.
+   It sets ``k`` to ``KAPPA.PULL``, switches to the wide coefficient set,
+   holds the DLL state and leaves out the DLL terms from the code rate. It
+   then visits ``REC0.COUNT`` offsets ``o_j = -1.5 + j * REC0.STEP / 2^16``
+   chips from the code position at which it started, each by a code step in
+   an NCO update. The dump that follows a step is skipped, and the next
+   ``REC0.DWELL`` dumps are averaged into the offset's PCF energy ``pe`` and
+   its presence (``16 pp > SIG_THR * nf`` at the end of the dwell, with
+   ``pp`` reseeded at the first dwell dump). After the last offset the code
+   steps to the offset with the largest averaged ``pe`` among those with
+   signal present, the first one on a tie, and tracking resumes. Because a
+   code step is limited to 2 chips, the return is made in two updates, the
+   first stepping half the distance (arithmetic shift right by one, in chips
+   times 2^32) and the second the rest, and the dump after each is skipped. A sweep
+   without such an offset fails and the sweep starts again. The channel goes
+   idle with cause RECOVERY_FAILED, and raises the interrupt, when
+   ``REC0.MAX_FAIL`` sweeps in a row have failed, or when that many recoveries
+   in a row ended without code lock being reported for ``REC1.LOCK_HOLD``
+   dumps in between.
+
+   ``REC0.STEP`` must be narrower than the PCF half-width at the pull-in
+   kappa, ``w = (1 - k)/(M (2 - k))`` chip, and ``(COUNT - 1) STEP`` must
+   cover 3 chips. COMMIT refuses a sine-BOC configuration that breaks either
+   (cause CONFIG), checked as ``M STEP (512 - k) >= 2^16 (256 - k)`` and
+   ``(COUNT - 1) STEP < 3 * 2^16``.
+
+Record release
+   A measurement record of a sine-BOC channel is held in the loop processor
+   until ``MON1.WINDOW`` dumps of the channel whose epoch sample is after the
+   measurement sample have been processed. Its code-lock flag is then set only
+   if code lock was reported after every one of those dumps, and its side-peak
+   flag is set if any of them set it. C/N0 and the other flags are those of
+   the marker. A second marker of the channel, or a session event, releases a
+   held record at once with the side-peak flag set. The measurement period
+   must therefore exceed ``WINDOW`` integrations for records to carry a full
+   evaluation.
 
 Measurements
 ------------
@@ -448,8 +543,9 @@ Registers
 ---------
 
 Addresses are byte addresses on AXI4-Lite. Global registers are at 0x00000,
-channel ``c`` has a 128-byte window at ``0x01000 + 0x80 c``, and its code RAM
-is at ``0x40000 + 0x800 c``.
+channel ``c`` has a 128-byte window at ``0x01000 + 0x80 c``, a 32-byte
+monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
+``0x40000 + 0x800 c``.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -618,6 +714,30 @@ is at ``0x40000 + 0x800 c``.
      - W / RO
      - Write [1:0]: 1 COMMIT, 2 START, 3 STOP (acted on only with ``wstrb[0]`` set). Read: [0] RUNNING, [1] COMMIT_BUSY, [7:4] last cause, [11:8] committed generation, [23:16] session.
 
+.. list-table:: Channel monitor window (offset inside the window)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - MON2
+     - RW cfg
+     - [7:0] ENERGY_THR (Q4.4), [15:8] WD_THR (Q4.4), [23:16] WD_LIMIT, [31:24] SLIP_THR (cycles times 2^8).
+   * - 0x04
+     - REC0
+     - RW cfg
+     - [15:0] STEP (chips times 2^16), [23:16] COUNT, [27:24] DWELL, [31:28] MAX_FAIL.
+   * - 0x08
+     - REC1
+     - RW cfg
+     - [7:0] WAIT, [15:8] LOCK_HOLD, [23:16] RAMP_HOLD (dumps each).
+
+Other offsets of the monitor window return SLVERR. The loop processor numbers
+the configuration words 0 to 22 for the channel window's words 0x00 to 0x58
+and 23 to 25 for MON2, REC0 and REC1.
+
 Channel words marked "cfg" and the handover words are kept in a RAM with
 parity. Their contents are undefined after reset, so you must write every
 one of them before the first COMMIT and START. Reserved bits read back as
@@ -630,8 +750,9 @@ SEC_LEN is above 2,048, or not 0 in a build without the secondary code;
 SPACING is 0x8000_0000 or more; for sine-BOC, PULL or TRACK kappa
 ``k`` gives ``M * SPACING * (512 - k) >= 2^32 * (256 - k)`` (Delta outside the
 PCF main peak); or the channel is running and CODE, bits 27:8 of INTEG, or
-bits 0 and 7:4 of MODE differ from the running configuration. It is refused
-with cause PARITY when a word it reads has a parity error.
+bits 0 and 7:4 of MODE differ from the running configuration; or, for
+sine-BOC, the recovery step or count breaks the rule of `Recovery`_. It is
+refused with cause PARITY when a word it reads has a parity error.
 
 A START is refused with cause CONFIG when no configuration has been committed
 since reset, or when a handover field is out of range (chip at or above
