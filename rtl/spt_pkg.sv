@@ -273,6 +273,14 @@ package spt_pkg;
   localparam int unsigned CH_HO_COUNTS     = 'h78;
   localparam int unsigned CH_COMMAND       = 'h7C;
   localparam int unsigned CFG_WORDS        = 23;
+
+  // Channel monitor window, configuration words 23 to 25 of the loop processor
+  localparam int unsigned MON_WINDOW_BASE  = 'h08000;
+  localparam int unsigned MON_WINDOW_SIZE  = 'h20;
+  localparam int unsigned MON_MON2         = 'h00;
+  localparam int unsigned MON_REC0         = 'h04;
+  localparam int unsigned MON_REC1         = 'h08;
+  localparam int unsigned CFG_WORDS_ALL    = 26;
   localparam int unsigned CFG_WORD_W       = 5;
 
   // Loop coefficient order inside a set
