@@ -1,0 +1,255 @@
+// Channel scenarios: signal, configuration words and handover
+
+// Loop gains, per integration (see the coefficient formulas below)
+typedef struct {
+  real pll_prop;
+  real pll_int;
+  real fll;
+  real dll_prop;
+  real dll_int;
+} loop_gains_t;
+
+function automatic loop_gains_t gains(real pll_prop, real pll_int, real fll, real dll_prop,
+                                      real dll_int);
+  loop_gains_t g;
+  g.pll_prop = pll_prop;
+  g.pll_int = pll_int;
+  g.fll = fll;
+  g.dll_prop = dll_prop;
+  g.dll_int = dll_int;
+  return g;
+endfunction
+
+// Wide set: FLL-assisted PLL; tracking set: PLL alone
+function automatic loop_gains_t gains_wide();
+  return gains(0.25, 0.025, 0.10, 0.25, 0.0);
+endfunction
+
+function automatic loop_gains_t gains_track();
+  return gains(0.12, 0.008, 0.0, 0.15, 0.0);
+endfunction
+
+// Tracking set for BPSK-R(10), whose filtered peak gives a flat discriminator
+function automatic loop_gains_t gains_track_fast();
+  return gains(0.12, 0.008, 0.0, 0.06, 0.0);
+endfunction
+
+function automatic loop_gains_t gains_open();
+  return gains(0.0, 0.0, 0.0, 0.0, 0.0);
+endfunction
+
+// Coefficient word m * 2^s nearest a gain, mantissa below 2^15
+function automatic logic [31:0] coef_word(real gain);
+  int shift;
+  real m;
+  if (gain <= 0.0) return '0;
+  shift = 0;
+  m = gain;
+  while (m >= 32767.5 && shift < 31) begin
+    m = m / 2.0;
+    shift++;
+  end
+  return {11'd0, 5'(shift), 16'(longint'(m + 0.5))};
+endfunction
+
+// Randomized channel parameters; integers keep the solver simple
+class spt_chan_scn;
+  rand bit          fast_code;
+  rand bit          pilot;
+  rand bit          two_epochs;
+  rand int unsigned sec_len;
+  rand int          doppler_hz;
+  rand int          doppler_err_hz;
+  rand int          code_err_mchip;
+  rand int unsigned phase_err_mcyc;
+  rand int unsigned code_phase_mchip;
+  rand int unsigned carrier_phase_mcyc;
+  rand bit          mp_on;
+  rand int unsigned mp_delay_mchip;
+  rand int unsigned mp_amp_pct;
+  rand int unsigned mp_phase_mdeg;
+  rand int unsigned cn0_cdb;
+
+  constraint c_sec {
+    sec_len inside {0, [3:12]};
+  }
+  constraint c_doppler {
+    doppler_hz inside {[-4000:4000]};
+    doppler_err_hz inside {[-60:60]};
+  }
+  constraint c_code_err {
+    code_err_mchip inside {[-280:280]};
+  }
+  constraint c_phases {
+    phase_err_mcyc < 1000;
+    code_phase_mchip < 1000000;
+    carrier_phase_mcyc < 1000;
+  }
+  constraint c_mp {
+    soft mp_on == 0;
+    mp_delay_mchip inside {[100:500]};
+    mp_amp_pct inside {[30:50]};
+    mp_phase_mdeg < 360000;
+  }
+  constraint c_cn0 {
+    if (fast_code) soft cn0_cdb inside {[7300:7500]};
+    else soft cn0_cdb inside {[6400:6600]};
+  }
+endclass
+
+// One configured channel
+class spt_chan;
+  int unsigned channel;
+  spt_chan_scn scn;
+  spt_sig      sig;
+  logic [31:0] cfg[CFG_WORDS];
+  logic [31:0] ho[7];
+  int unsigned epoch_len;
+  int unsigned code_len;
+  int unsigned integ_epochs;
+  real         chips_per_sample;
+  real         integ_samples;
+  real         half_spacing;
+  real         slope;
+  int unsigned start_block;
+  bit          open_loop;
+
+  function new(int unsigned channel);
+    this.channel = channel;
+    integ_epochs = 1;
+  endfunction
+
+  // Signal and words from the scenario
+  function void build(spt_chan_scn scn, spt_synth synth, bit secondary_enable, loop_gains_t wide,
+                      loop_gains_t track);
+    this.scn = scn;
+    sig = new();
+    sig.channel = channel;
+    epoch_len = scn.fast_code ? 511 : 63;
+    code_len = scn.two_epochs ? 2 * epoch_len : epoch_len;
+    sig.code_len = code_len;
+    sig.code = new[code_len];
+    foreach (sig.code[k]) sig.code[k] = 1'($urandom);
+    sig.sec_len = secondary_enable ? int'(scn.sec_len) : 0;
+    sig.sec = new[sig.sec_len > 0 ? sig.sec_len : 1];
+    foreach (sig.sec[k]) sig.sec[k] = 1'($urandom);
+    sig.chip_rate = scn.fast_code ? CHIP_RATE_10 : CHIP_RATE_1;
+    sig.carrier_freq = CARRIER_L1;
+    sig.doppler = real'(scn.doppler_hz);
+    sig.doppler_rate = 0.0;
+    sig.code_phase0 = real'(scn.code_phase_mchip) / 1000.0;
+    sig.carrier_phase0 = real'(scn.carrier_phase_mcyc) / 1000.0;
+    sig.amplitude = synth.amplitude_for(real'(scn.cn0_cdb) / 100.0);
+    sig.data_on = !scn.pilot;
+    sig.bit_chips = epoch_len * integ_epochs;
+    sig.data_seed = {$urandom, $urandom};
+    sig.mp_on = scn.mp_on;
+    sig.mp_delay = real'(scn.mp_delay_mchip) / 1000.0;
+    sig.mp_amp = real'(scn.mp_amp_pct) / 100.0;
+    sig.mp_phase = TWO_PI * real'(scn.mp_phase_mdeg) / 360000.0;
+
+    chips_per_sample = sig.chip_rate / SAMPLE_RATE;
+    integ_samples = real'(epoch_len * integ_epochs) / chips_per_sample;
+    half_spacing = scn.fast_code ? 0.45 : 0.25;
+    slope = synth.disc_slope(chips_per_sample, half_spacing);
+
+    foreach (cfg[w]) cfg[w] = '0;
+    cfg[CH_MODE / 4] = {30'd0, scn.pilot, 1'b0};
+    cfg[CH_CODE / 4] = {2'd0, 14'(epoch_len), 2'd0, 14'(code_len)};
+    cfg[CH_INTEG / 4] = {4'd0, 12'(sig.sec_len), 8'(code_len / epoch_len), 8'(integ_epochs)};
+    cfg[CH_SPACING / 4] = 32'(longint'(half_spacing * TWO_POW_32));
+    cfg[CH_CODE_NOMINAL / 4] = 32'(longint'(chips_per_sample * TWO_POW_32 + 0.5));
+    cfg[CH_AID / 4] = 32'(aid_scale(sig.chip_rate / sig.carrier_freq));
+    cfg[CH_KAPPA / 4] = '0;
+    // SIG_THR 3.0, AVG_SHIFT 2, LOCK_ON 3, LOCK_OFF 4
+    cfg[CH_MON0 / 4] = {8'd4, 8'd3, 4'd0, 4'd2, 8'd48};
+    // PLI_THR 0.08 cycle
+    cfg[CH_MON1 / 4] = 32'd5243;
+    set_gains(CH_COEF_TRACK / 4, scn.fast_code && track.dll_prop > 0.0 ? gains_track_fast() : track, slope);
+    set_gains(CH_COEF_WIDE / 4, wide, slope);
+  endfunction
+
+  function int unsigned aid_scale(real ratio);
+    longint s;
+    s = longint'(ratio * 16777216.0 + 0.5);
+    return s > 65535 ? 65535 : int'(s);
+  endfunction
+
+  // Coefficients for this integration time and discriminator slope:
+  // a carrier term moves the phase by gain times the error in one integration,
+  // and a code term moves the code phase by gain times the code error.
+  function void set_gains(int unsigned base, loop_gains_t g, real slope);
+    real two40;
+    two40 = 1099511627776.0;
+    cfg[base + COEF_DLL_K1] = coef_word(g.dll_prop * 2.0 * two40 / (integ_samples * slope));
+    cfg[base + COEF_DLL_K2] = coef_word(g.dll_int * 2.0 * two40 / (integ_samples * slope));
+    cfg[base + COEF_PLL_K1] = coef_word(g.pll_prop * two40 / integ_samples);
+    cfg[base + COEF_PLL_K2] = coef_word(g.pll_int * two40 / integ_samples);
+    cfg[base + COEF_PLL_K3] = '0;
+    cfg[base + COEF_FLL_K1] = coef_word(g.fll * two40 / integ_samples);
+    cfg[base + COEF_FLL_K2] = '0;
+  endfunction
+
+  // Handover words for a start block, from the truth plus the scenario's errors
+  function void handover(int unsigned block);
+    longint n0, k;
+    real p, frac, ph, dopp, rate;
+    start_block = block;
+    n0 = longint'(block) * BLOCK_SAMPLES;
+    p = sig.code_phase(real'(n0)) + real'(scn.code_err_mchip) / 1000.0;
+    k = longint'($floor(p));
+    frac = p - real'(k);
+    dopp = sig.doppler_at(real'(n0)) + real'(scn.doppler_err_hz);
+    rate = sig.chip_rate * (1.0 + dopp / sig.carrier_freq) / SAMPLE_RATE;
+    ph = wrap_unit(sig.carrier_phase(real'(n0)) + real'(scn.phase_err_mcyc) / 1000.0);
+    set_handover(block, floor_mod(k, code_len), longint'(frac * TWO_POW_32),
+                 longint'(rate * TWO_POW_32 + 0.5), longint'(ph * TWO_POW_32), dopp / SAMPLE_RATE,
+                 floor_mod(k / code_len, sig.sec_len > 0 ? sig.sec_len : 1),
+                 floor_mod(k / epoch_len, integ_epochs));
+  endfunction
+
+  function void set_handover(int unsigned block, longint chip, longint frac, longint code_rate,
+                             longint phase, real carrier_cycles_per_sample, longint sec, longint ecount = 0);
+    longint crate;
+    crate = longint'($floor(carrier_cycles_per_sample * TWO_POW_32 + 0.5));
+    ho[0] = block;
+    ho[1] = {2'd0, 14'(chip % epoch_len), 2'd0, 14'(chip)};
+    ho[2] = 32'(frac);
+    ho[3] = 32'(code_rate);
+    ho[4] = 32'(phase);
+    ho[5] = 32'(crate);
+    ho[6] = {5'd0, 11'(sig.sec_len > 0 ? sec : 0), 8'd0, 8'(ecount)};
+  endfunction
+
+  // Samples of the next integration boundaries of the truth after sample n
+  function longint next_boundary(longint n);
+    real p, integ_chips;
+    longint target, lo, hi;
+    integ_chips = real'(epoch_len * integ_epochs);
+    p = sig.code_phase(real'(n));
+    target = longint'($floor(p / integ_chips)) + 1;
+    lo = n;
+    hi = n + longint'(integ_samples * 2.0) + 2;
+    while (hi - lo > 1) begin
+      longint mid;
+      mid = (lo + hi) / 2;
+      if (sig.code_phase(real'(mid)) >= real'(target) * integ_chips) hi = mid;
+      else lo = mid;
+    end
+    return hi;
+  endfunction
+
+  // Code error of a record against the truth at its sample, chips
+  function real code_error(meas_rec_t r);
+    longint s;
+    real truth, seen, e;
+    s = longint'(r.sample[SAMPLE_TAG_W-1:OFFSET_W]) * BLOCK_SAMPLES + longint'(r.sample[OFFSET_W-1:0]);
+    truth = sig.code_phase(real'(s));
+    truth = truth - real'(code_len) * $floor(truth / real'(code_len));
+    seen = real'(r.code_chip) + real'(r.code_frac) / TWO_POW_32;
+    e = seen - truth;
+    if (e >= real'(code_len) / 2.0) e -= real'(code_len);
+    if (e < -real'(code_len) / 2.0) e += real'(code_len);
+    return e;
+  endfunction
+endclass

@@ -1,0 +1,152 @@
+// Scoreboard: expected against seen, per channel and in order
+
+class spt_scoreboard;
+  spt_model model;
+  int unsigned errors;
+  int unsigned print_limit;
+  bit          first_reported;
+
+  // Record loss is legal only where a test stalls the stream
+  bit          allow_loss;
+  int unsigned drops;
+  int unsigned kept_before_first_drop;
+
+  // Seen history, for the tests' own checks
+  meas_rec_t   seen_rec[NUM_CHANNELS][$];
+  logic [SAMPLE_TAG_W-1:0] seen_dump_tags[NUM_CHANNELS][$];
+  int unsigned n_dumps;
+  int unsigned n_updates;
+  int unsigned n_records;
+  int unsigned n_reads;
+  int unsigned n_writes;
+
+  function new(spt_model model);
+    this.model = model;
+    print_limit = 12;
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    if (errors <= print_limit) begin
+      if (!first_reported) $error("FIRST MISMATCH: %s", msg);
+      else $error("MISMATCH: %s", msg);
+    end
+    first_reported = 1'b1;
+  endfunction
+
+  // Forget expectations and history at reset
+  function void flush();
+    foreach (seen_rec[c]) begin
+      seen_rec[c].delete();
+      seen_dump_tags[c].delete();
+    end
+  endfunction
+
+  function string tag_str(logic [SAMPLE_TAG_W-1:0] tag);
+    return $sformatf("%0d:%0d", tag[SAMPLE_TAG_W-1:OFFSET_W], tag[OFFSET_W-1:0]);
+  endfunction
+
+  // Dump bus of engine e
+  function void dump_seen(int e, dump_rec_t rec);
+    int unsigned c;
+    dump_rec_t exp;
+    string d;
+    c = rec.channel;
+    n_dumps++;
+    if (c / CHANNELS_PER_ENGINE != e) begin
+      fail($sformatf("dump_bus[%0d] carries channel %0d at %s", e, c, tag_str(rec.sample)));
+      return;
+    end
+    if (rec.kind == REC_DUMP) seen_dump_tags[c].push_back(rec.sample);
+    if (model.exp_dump[c].size() == 0) begin
+      fail($sformatf("dump_bus[%0d] channel %0d sample %s kind %0d session %0d: no record expected",
+                     e, c, tag_str(rec.sample), rec.kind, rec.session));
+      return;
+    end
+    exp = model.exp_dump[c].pop_front();
+    d = diff_dump(exp, rec);
+    if (d != "") fail($sformatf("dump_bus[%0d] channel %0d sample %s (expected %s %s):%s", e, c,
+                                tag_str(rec.sample), exp.kind == REC_DUMP ? "dump" : "marker",
+                                tag_str(exp.sample), d));
+  endfunction
+
+  // Update bus of engine e
+  function void upd_seen(int e, nco_upd_t upd);
+    int unsigned c;
+    nco_upd_t exp;
+    string d;
+    c = e * CHANNELS_PER_ENGINE + upd.slot;
+    n_updates++;
+    if (model.exp_upd[c].size() == 0) begin
+      fail($sformatf("upd_bus[%0d] channel %0d apply block %0d session %0d: no update expected",
+                     e, c, upd.apply_block, upd.session));
+      return;
+    end
+    exp = model.exp_upd[c].pop_front();
+    d = diff_upd(exp, upd);
+    if (d != "") fail($sformatf("upd_bus[%0d] channel %0d apply block %0d:%s", e, c, exp.apply_block, d));
+  endfunction
+
+  // Whole stream record
+  function void record_seen(rec_beats_t beats);
+    meas_rec_t got, exp;
+    logic [3:0] kind;
+    logic [63:0] unused;
+    logic [15:0] flag_mask;
+    int unsigned c;
+    int unsigned skipped;
+    bit expect_loss_flag;
+    string d;
+    parse_record(beats, got, kind, unused);
+    c = got.channel;
+    n_records++;
+    if (kind != REC_TYPE_MEAS) fail($sformatf("record type %0d, want %0d", kind, REC_TYPE_MEAS));
+    if (unused != 0) fail($sformatf("record channel %0d: unlisted bits set (%h)", c, unused));
+
+    // Records lost in the stream, in the order the loop processor wrote them
+    skipped = 0;
+    expect_loss_flag = 1'b0;
+    if (allow_loss) begin
+      while (model.rec_order.size() > 0 &&
+             !(model.rec_order[0].channel == got.channel && model.rec_order[0].sample == got.sample)) begin
+        meas_rec_t lost;
+        lost = model.rec_order.pop_front();
+        if (model.exp_rec[lost.channel].size() > 0) void'(model.exp_rec[lost.channel].pop_front());
+        skipped++;
+        if (drops == 0) kept_before_first_drop = n_records - 1;
+        drops++;
+        model.note_record_drop();
+      end
+      if (model.rec_order.size() > 0) void'(model.rec_order.pop_front());
+      expect_loss_flag = skipped > 0;
+    end else begin
+      model.rec_order.delete();
+    end
+
+    if (model.exp_rec[c].size() == 0) begin
+      fail($sformatf("stream record channel %0d sample %s: no record expected", c, tag_str(got.sample)));
+      return;
+    end
+    exp = model.exp_rec[c].pop_front();
+    exp.flags[FLAG_RECORD_LOSS] = expect_loss_flag;
+    flag_mask = '1;
+    d = diff_meas(exp, got, flag_mask);
+    if (d != "") fail($sformatf("stream record channel %0d sample %s:%s", c, tag_str(exp.sample), d));
+    seen_rec[c].push_back(got);
+  endfunction
+
+  // Every expected transaction has been seen
+  function void check_drained();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (model.exp_dump[c].size() != 0)
+        fail($sformatf("channel %0d: %0d dump-bus records never seen, first at %s", c,
+                       model.exp_dump[c].size(), tag_str(model.exp_dump[c][0].sample)));
+      if (model.exp_upd[c].size() != 0)
+        fail($sformatf("channel %0d: %0d updates never seen, first for block %0d", c,
+                       model.exp_upd[c].size(), model.exp_upd[c][0].apply_block));
+      if (model.exp_rec[c].size() != 0)
+        fail($sformatf("channel %0d: %0d stream records never seen, first at %s", c,
+                       model.exp_rec[c].size(), tag_str(model.exp_rec[c][0].sample)));
+    end
+  endfunction
+endclass

@@ -1,0 +1,300 @@
+// Signal synthesizer
+
+localparam real SAMPLE_RATE = 38.4e6;
+localparam real CHIP_RATE_1 = 1.023e6;
+localparam real CHIP_RATE_10 = 10.23e6;
+localparam real CARRIER_L1 = 1575.42e6;
+localparam real TWO_PI = 6.283185307179586;
+localparam real TWO_POW_32 = 4294967296.0;
+
+// Front-end filter: 4 MHz double-sided pass band, run at four times the
+// sample rate so that the correlation peak of fast codes stays smooth
+localparam int OVERSAMPLE = 4;
+localparam real RAW_RATE = SAMPLE_RATE * OVERSAMPLE;
+localparam int FIR_HALF = 128;
+localparam int FIR_TAPS = 2 * FIR_HALF + 1;
+localparam real FIR_CUTOFF = 2.0e6;
+
+// Noise after the filter, in level units
+localparam real NOISE_SIGMA_OUT = 3.5;
+
+// Deterministic random source, the same in every simulator
+class spt_rng;
+  longint unsigned state;
+
+  function new(longint unsigned seed);
+    state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+    if (state == 0) state = 1;
+  endfunction
+
+  function longint unsigned next64();
+    state ^= state >> 12;
+    state ^= state << 25;
+    state ^= state >> 27;
+    return state * 64'd2685821657736338717;
+  endfunction
+
+  // Uniform in [0, 1)
+  function real uniform();
+    return real'(next64() >> 11) / 9007199254740992.0;
+  endfunction
+
+  function int unsigned range(int unsigned lo, int unsigned hi);
+    return lo + int'(next64() % longint'(hi - lo + 1));
+  endfunction
+
+  function real gauss();
+    real u1, u2;
+    u1 = uniform();
+    u2 = uniform();
+    if (u1 < 1.0e-300) u1 = 1.0e-300;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+  endfunction
+endclass
+
+function automatic real wrap_unit(real x);
+  return x - $floor(x);
+endfunction
+
+function automatic longint floor_mod(longint a, longint m);
+  longint r;
+  r = a % m;
+  if (r < 0) r += m;
+  return r;
+endfunction
+
+// One synthesized satellite signal
+class spt_sig;
+  int          channel;
+  int          code_len;
+  bit          code[];
+  int          sec_len;
+  bit          sec[];
+  real         chip_rate;
+  real         carrier_freq;
+  real         doppler;
+  real         doppler_rate;
+  real         code_phase0;
+  real         carrier_phase0;
+  real         amplitude;
+  bit          data_on;
+  int          bit_chips;
+  longint unsigned data_seed;
+  bit          mp_on;
+  real         mp_delay;
+  real         mp_amp;
+  real         mp_phase;
+
+  // Code rate in chips per sample at sample n, code Doppler from the carrier
+  // True code phase at sample n (fractional between samples), unwrapped chips
+  function real code_phase(real n);
+    real t;
+    t = n / SAMPLE_RATE;
+    return code_phase0 + chip_rate * (t + (doppler * t + 0.5 * doppler_rate * t * t) / carrier_freq);
+  endfunction
+
+  // True carrier phase at sample n, cycles
+  function real carrier_phase(real n);
+    real t;
+    t = n / SAMPLE_RATE;
+    return carrier_phase0 + doppler * t + 0.5 * doppler_rate * t * t;
+  endfunction
+
+  function real doppler_at(real n);
+    return doppler + doppler_rate * n / SAMPLE_RATE;
+  endfunction
+
+  // Data bit of bit index k
+  function int data_sign(longint k);
+    longint unsigned h;
+    if (!data_on) return 1;
+    h = (longint'(k) ^ data_seed) * 64'hD6E8_FEB8_6659_FD93;
+    h ^= h >> 32;
+    h = h * 64'hD6E8_FEB8_6659_FD93;
+    return h[40] ? -1 : 1;
+  endfunction
+
+  // Chip level with secondary code and data at code phase p
+  function int level_at(real p);
+    longint k, chip;
+    int v;
+    k = longint'($floor(p));
+    chip = floor_mod(k, code_len);
+    v = code[chip] ? -1 : 1;
+    if (sec_len > 0 && sec[floor_mod(k / code_len, sec_len)]) v = -v;
+    return v * data_sign(longint'($floor(p / real'(bit_chips))));
+  endfunction
+
+  // Complex baseband contribution at sample n
+  function void value(real n, output real re, output real im);
+    real p, ph, a;
+    p = code_phase(n);
+    ph = TWO_PI * wrap_unit(carrier_phase(n));
+    a = amplitude * real'(level_at(p));
+    re = a * $cos(ph);
+    im = a * $sin(ph);
+    if (mp_on) begin
+      real a2, ph2;
+      a2 = amplitude * mp_amp * real'(level_at(p - mp_delay));
+      ph2 = ph + mp_phase;
+      re += a2 * $cos(ph2);
+      im += a2 * $sin(ph2);
+    end
+  endfunction
+
+  // Code RAM word j (bit b is chip 32j+b), secondary words from 320
+  function logic [31:0] code_word(int j);
+    logic [31:0] w;
+    w = '0;
+    for (int b = 0; b < 32; b++) begin
+      int k;
+      k = 32 * j + b;
+      if (k < code_len) w[b] = code[k];
+    end
+    return w;
+  endfunction
+
+  function logic [31:0] sec_word(int j);
+    logic [31:0] w;
+    w = '0;
+    for (int b = 0; b < 32; b++) begin
+      int k;
+      k = 32 * j + b;
+      if (k < sec_len) w[b] = sec[k];
+    end
+    return w;
+  endfunction
+endclass
+
+// Sum of signals, noise, front-end filter and 4-bit quantizer
+class spt_synth;
+  spt_rng rng;
+  spt_sig sigs[$];
+  real    taps[FIR_TAPS];
+  real    noise_sigma;
+  real    ring_re[FIR_TAPS];
+  real    ring_im[FIR_TAPS];
+  longint raw_next;
+  longint next_n;
+  longint seed;
+  int     clips;
+
+  function new(longint seed);
+    real sum, sq;
+    this.seed = seed;
+    rng = new(seed);
+
+    // Design the taps: Hamming-windowed sinc, unit gain at DC
+    sum = 0.0;
+    for (int k = 0; k < FIR_TAPS; k++) begin
+      real x, h;
+      x = real'(k - FIR_HALF);
+      if (k == FIR_HALF) h = 2.0 * FIR_CUTOFF / RAW_RATE;
+      else h = $sin(TWO_PI * FIR_CUTOFF / RAW_RATE * x) / (3.141592653589793 * x);
+      h = h * (0.54 + 0.46 * $cos(TWO_PI * x / real'(FIR_TAPS - 1)));
+      taps[k] = h;
+      sum += h;
+    end
+    sq = 0.0;
+    for (int k = 0; k < FIR_TAPS; k++) begin
+      taps[k] = taps[k] / sum;
+      sq += taps[k] * taps[k];
+    end
+    noise_sigma = NOISE_SIGMA_OUT / $sqrt(sq);
+    restart();
+  endfunction
+
+  // Signal amplitude for a C/N0 in dB-Hz, referred to the noise before the filter
+  function real amplitude_for(real cn0_dbhz);
+    return $sqrt($pow(10.0, cn0_dbhz / 10.0) * 2.0 * noise_sigma * noise_sigma / RAW_RATE);
+  endfunction
+
+  // Correlation of the filtered code with an ideal replica at offset tau chips
+  function real filtered_corr(real tau, real chips_per_sample);
+    real r;
+    r = 0.0;
+    for (int k = 0; k < FIR_TAPS; k++) begin
+      real x;
+      x = tau + real'(k - FIR_HALF) * chips_per_sample / OVERSAMPLE;
+      if (x < 0) x = -x;
+      if (x < 1.0) r += taps[k] * (1.0 - x);
+    end
+    return r;
+  endfunction
+
+  // Slope of the normalized early-minus-late discriminator, per chip
+  function real disc_slope(real chips_per_sample, real half_spacing);
+    real d[2];
+    for (int s = 0; s < 2; s++) begin
+      real eps, e, l;
+      eps = s == 0 ? -0.05 : 0.05;
+      e = filtered_corr(eps + half_spacing, chips_per_sample);
+      l = filtered_corr(eps - half_spacing, chips_per_sample);
+      d[s] = (e - l) / (e + l);
+    end
+    return (d[0] - d[1]) / 0.1;
+  endfunction
+
+  // Start the sample stream at sample first
+  function void restart(longint first = 0);
+    next_n = first;
+    raw_next = OVERSAMPLE * first - FIR_HALF;
+    clips = 0;
+    rng = new(seed);
+  endfunction
+
+  function void add(spt_sig s);
+    sigs.push_back(s);
+  endfunction
+
+  function void remove_all();
+    sigs.delete();
+  endfunction
+
+  // Unfiltered value at raw index m: signals and thermal noise
+  function void raw(longint m, output real re, output real im);
+    real n;
+    n = real'(m) / OVERSAMPLE;
+    re = noise_sigma * rng.gauss();
+    im = noise_sigma * rng.gauss();
+    foreach (sigs[s]) begin
+      real a, b;
+      sigs[s].value(n, a, b);
+      re += a;
+      im += b;
+    end
+  endfunction
+
+  function logic [3:0] quantize(real x);
+    int v;
+    v = int'($floor(x / 2.0));
+    if (v > 7 || v < -8) clips++;
+    if (v > 7) v = 7;
+    if (v < -8) v = -8;
+    return 4'(v);
+  endfunction
+
+  // Next output sample; the filter is centred, so truth at n needs no delay
+  function void next(output logic [3:0] i, output logic [3:0] q);
+    real acc_re, acc_im;
+    longint first;
+    int slot;
+    while (raw_next <= OVERSAMPLE * next_n + FIR_HALF) begin
+      slot = int'(floor_mod(raw_next, FIR_TAPS));
+      raw(raw_next, ring_re[slot], ring_im[slot]);
+      raw_next++;
+    end
+    first = OVERSAMPLE * next_n - FIR_HALF;
+    slot = int'(floor_mod(first, FIR_TAPS));
+    acc_re = 0.0;
+    acc_im = 0.0;
+    for (int k = 0; k < FIR_TAPS; k++) begin
+      acc_re += taps[k] * ring_re[slot];
+      acc_im += taps[k] * ring_im[slot];
+      slot = slot == FIR_TAPS - 1 ? 0 : slot + 1;
+    end
+    i = quantize(acc_re);
+    q = quantize(acc_im);
+    next_n++;
+  endfunction
+endclass

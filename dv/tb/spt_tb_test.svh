@@ -1,0 +1,159 @@
+// Test base class
+
+class spt_test;
+  spt_env env;
+  string  name;
+  longint unsigned max_cycles;
+
+  function new(spt_env env, string name);
+    this.env = env;
+    this.name = name;
+    max_cycles = 2_000_000;
+  endfunction
+
+  virtual task run();
+  endtask
+
+  function void check(bit ok, string msg);
+    if (!ok) env.sb.fail({name, ": ", msg});
+  endfunction
+
+  function void note(string msg);
+    $display("[cycle %0d] %s: %s", env.cycle, name, msg);
+  endfunction
+
+  task reset_dut(int unsigned cycles = 16);
+    env.vif.rst_n <= 1'b0;
+    env.wait_cycles(cycles);
+    env.vif.rst_n <= 1'b1;
+    env.wait_cycles(2);
+  endtask
+
+  // Configuration words and COMMIT of an idle channel
+  task write_cfg(spt_chan ch);
+    for (int w = 0; w < CFG_WORDS; w++) env.wr(chan_addr(ch.channel, 4 * w), ch.cfg[w]);
+  endtask
+
+  task command(int unsigned channel, logic [1:0] op);
+    env.wr(chan_addr(channel, CH_COMMAND), {30'd0, op});
+  endtask
+
+  task load_code(spt_chan ch);
+    for (int j = 0; j < (ch.code_len + 31) / 32; j++) env.wr(code_addr(ch.channel, j), ch.sig.code_word(j));
+    if (env.secondary_enable)
+      for (int j = 0; j < (ch.sig.sec_len + 31) / 32; j++)
+        env.wr(code_addr(ch.channel, SEC_BASE_WORD + j), ch.sig.sec_word(j));
+  endtask
+
+  task write_handover(spt_chan ch);
+    for (int w = 0; w < 7; w++) env.wr(chan_addr(ch.channel, CH_HO_START + 4 * w), ch.ho[w]);
+  endtask
+
+  // Configure, commit and load a channel, and add its signal
+  task setup_channel(spt_chan ch);
+    write_cfg(ch);
+    command(ch.channel, OP_COMMIT);
+    load_code(ch);
+    env.synth.add(ch.sig);
+  endtask
+
+  task start_channel(spt_chan ch, int unsigned block);
+    ch.handover(block);
+    write_handover(ch);
+    command(ch.channel, OP_START);
+  endtask
+
+  task setup_meas(longint unsigned first, int unsigned period);
+    env.wr(REG_MEAS_PERIOD, period);
+    env.wr(REG_MEAS_FIRST_LO, first[31:0]);
+    env.wr(REG_MEAS_FIRST_HI, first[63:32]);
+    env.wr(REG_MEAS_CONTROL, 32'h1);
+  endtask
+
+  function spt_chan make_channel(int unsigned channel, spt_chan_scn scn, loop_gains_t wide,
+                                 loop_gains_t track);
+    spt_chan ch;
+    ch = new(channel);
+    ch.build(scn, env.synth, env.secondary_enable, wide, track);
+    return ch;
+  endfunction
+
+  function string scn_str(spt_chan ch);
+    return $sformatf("channel %0d BPSK-R(%0d) %s code %0d/%0d sec %0d doppler %0d Hz err %0d Hz code err %0.3f chip%s",
+                     ch.channel, ch.scn.fast_code ? 10 : 1, ch.scn.pilot ? "pilot" : "data", ch.code_len,
+                     ch.epoch_len, ch.sig.sec_len, ch.scn.doppler_hz, ch.scn.doppler_err_hz,
+                     real'(ch.scn.code_err_mchip) / 1000.0,
+                     ch.scn.mp_on ? $sformatf(" multipath %0.2f chip %0d%%", ch.sig.mp_delay, ch.scn.mp_amp_pct) : "");
+  endfunction
+
+  // Code error and lock over a channel's records
+  function void report_track(spt_chan ch, int unsigned last_n, real limit, bit check_error);
+    int unsigned n;
+    real worst;
+    n = env.sb.seen_rec[ch.channel].size();
+    check(n >= last_n, $sformatf("channel %0d: %0d records, want at least %0d", ch.channel, n, last_n));
+    if (n < last_n) return;
+    worst = 0.0;
+    for (int k = n - last_n; k < n; k++) begin
+      meas_rec_t r;
+      real e;
+      r = env.sb.seen_rec[ch.channel][k];
+      e = ch.code_error(r);
+      if (e < 0) e = -e;
+      if (e > worst) worst = e;
+      check(r.flags[FLAG_CODE_LOCK] && r.flags[FLAG_CARRIER_LOCK],
+            $sformatf("channel %0d record %0d: flags %04h, want code and carrier lock", ch.channel, k, r.flags));
+    end
+    note($sformatf("channel %0d: %0d records, worst code error of the last %0d: %0.4f chip, C/N0 %0.1f dB-Hz",
+                   ch.channel, n, last_n, worst,
+                   real'(env.sb.seen_rec[ch.channel][n-1].cn0) / 256.0));
+    if (check_error)
+      check(worst < limit, $sformatf("channel %0d: code error %0.4f chip, limit %0.3f", ch.channel, worst, limit));
+  endfunction
+
+  // STATUS and LOCK_STATUS of channels, compared with the model when settled
+  task read_channel_state(int unsigned channels[$]);
+    logic [31:0] data;
+    foreach (channels[k]) begin
+      env.rd(chan_addr(channels[k], CH_COMMAND), data);
+      env.rd(chan_addr(channels[k], CH_LOCK_STATUS), data);
+    end
+  endtask
+
+  // Register reads under traffic, kept clear of the late windows where tests
+  // issue commands, so that no read races a command's copy
+  bit stop_reads;
+
+  task background_reads(int unsigned channels[$]);
+    int unsigned globals[12];
+    int unsigned chan_words[10];
+    globals = '{REG_VERSION, REG_BUILD, REG_CONTROL, REG_SAMPLE_COUNT_LO, REG_SAMPLE_COUNT_HI, REG_FILL_BLOCK,
+                REG_MEAS_PERIOD, REG_MEAS_CONTROL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CHAN_EVENT_LO, REG_REFUSAL};
+    chan_words = '{CH_MODE, CH_CODE, CH_INTEG, CH_SPACING, CH_AID, CH_LOCK_STATUS, CH_HO_START, CH_HO_FRAC,
+                   CH_HO_COUNTS, CH_COMMAND};
+    while (!stop_reads) begin
+      logic [31:0] data;
+      int unsigned offset;
+      env.wait_cycles($urandom_range(40, 400));
+      offset = int'(env.model.sample_count % BLOCK_SAMPLES);
+      if (offset < 20 || offset > 400 || stop_reads) continue;
+      if ($urandom_range(0, 1) == 0)
+        env.rd(20'(globals[$urandom_range(0, 11)]), data);
+      else
+        env.rd(chan_addr(channels[$urandom_range(0, channels.size() - 1)], chan_words[$urandom_range(0, 9)]), data);
+    end
+  endtask
+
+  // Code errors of every record, for the log
+  function void trace_errors(spt_chan ch);
+    string s;
+    s = "";
+    for (int k = 0; k < env.sb.seen_rec[ch.channel].size(); k++) begin
+      meas_rec_t r;
+      r = env.sb.seen_rec[ch.channel][k];
+      s = {s, $sformatf(" %0.3f%s", ch.code_error(r), r.flags[FLAG_CARRIER_LOCK] ? "L" :
+                                     (r.flags[FLAG_CODE_LOCK] ? "c" : ""))};
+    end
+    note($sformatf("channel %0d code errors:%s", ch.channel, s));
+  endfunction
+endclass

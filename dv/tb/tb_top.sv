@@ -1,0 +1,104 @@
+// Top-level testbench
+
+module tb_top #(
+  parameter int NUM_ENGINES = 1,
+  parameter bit VEVL_ENABLE = 1'b1,
+  parameter bit SECONDARY_ENABLE = 1'b1
+);
+  import spt_pkg::*;
+  import spt_model_pkg::*;
+  import spt_tb_pkg::*;
+
+  logic clk;
+  spt_tb_if tif (.clk(clk));
+  spt_env   env;
+  spt_test  test;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  spt_top #(
+    .NUM_ENGINES(NUM_ENGINES),
+    .VEVL_ENABLE(VEVL_ENABLE),
+    .SECONDARY_ENABLE(SECONDARY_ENABLE)
+  ) u_dut (
+    .clk(clk),
+    .rst_n(tif.rst_n),
+    .sample_valid(tif.sample_valid),
+    .sample_i(tif.sample_i),
+    .sample_q(tif.sample_q),
+    .s_axil_awvalid(tif.awvalid),
+    .s_axil_awready(tif.awready),
+    .s_axil_awaddr(tif.awaddr),
+    .s_axil_awprot(tif.awprot),
+    .s_axil_wvalid(tif.wvalid),
+    .s_axil_wready(tif.wready),
+    .s_axil_wdata(tif.wdata),
+    .s_axil_wstrb(tif.wstrb),
+    .s_axil_bvalid(tif.bvalid),
+    .s_axil_bready(tif.bready),
+    .s_axil_bresp(tif.bresp),
+    .s_axil_arvalid(tif.arvalid),
+    .s_axil_arready(tif.arready),
+    .s_axil_araddr(tif.araddr),
+    .s_axil_arprot(tif.arprot),
+    .s_axil_rvalid(tif.rvalid),
+    .s_axil_rready(tif.rready),
+    .s_axil_rdata(tif.rdata),
+    .s_axil_rresp(tif.rresp),
+    .m_axis_tvalid(tif.tvalid),
+    .m_axis_tready(tif.tready),
+    .m_axis_tdata(tif.tdata),
+    .m_axis_tlast(tif.tlast),
+    .irq(tif.irq)
+  );
+
+  // Internal boundaries: dumps and markers (valid and ready), updates (valid)
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_bus
+    always @(posedge clk) begin
+      if (env != null && tif.rst_n) begin
+        if (u_dut.dump_bus[e].valid && u_dut.dump_bus[e].ready) env.sb.dump_seen(e, u_dut.dump_bus[e].rec);
+        if (u_dut.upd_bus[e].valid) env.sb.upd_seen(e, u_dut.upd_bus[e].upd);
+      end
+    end
+  end
+
+  initial begin
+    string name;
+    longint seed;
+    longint unsigned limit;
+    tif.rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", name)) name = "regs";
+    seed = {$urandom, $urandom};
+    env = new(tif, NUM_ENGINES, VEVL_ENABLE, SECONDARY_ENABLE, seed);
+    env.idle_pins();
+    test = make_test(name, env);
+    if (test == null) begin
+      $display("TEST FAILED: no test named %s", name);
+      $fatal(1, "unknown test %s", name);
+    end
+    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = test.max_cycles;
+    $display("test %s: NUM_ENGINES %0d VEVL_ENABLE %0d SECONDARY_ENABLE %0d, watchdog %0d cycles", name,
+             NUM_ENGINES, VEVL_ENABLE, SECONDARY_ENABLE, limit);
+    fork
+      env.run();
+    join_none
+    fork
+      test.run();
+      begin
+        while (env.cycle < limit) @(posedge clk);
+        env.sb.fail($sformatf("watchdog: test still running after %0d cycles", limit));
+      end
+    join_any
+    $display("test %s: %0d cycles, %0d blocks, %0d dump-bus records, %0d updates, %0d stream records, %0d reads, %0d writes",
+             name, env.cycle, env.model.blocks_handed, env.sb.n_dumps, env.sb.n_updates, env.sb.n_records,
+             env.sb.n_reads, env.sb.n_writes);
+    foreach (env.model.notes[k]) $display("model note: %s", env.model.notes[k]);
+    if (env.sb.errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches", env.sb.errors);
+    end
+    $finish;
+  end
+endmodule
