@@ -34,3 +34,25 @@ check-tools:
 	  if command -v $$t >/dev/null; then echo "$$t: $$(command -v $$t)"; \
 	  else echo "ERROR: $$t is not on PATH" >&2; missing=1; fi; \
 	done; [ $$missing = 0 ]
+
+# Synthesis: tools/synth runs gatesyn on tools/synth.tcl, then checks the
+# reports and prints the summary. Slow corner (SS, 0.63 V, 100 C), RVT cells;
+# the cell libraries come first, because the first library sets the time unit
+# (ps here; the macros' own libraries are in ns). Each macro that the RAM
+# wrapper uses is a module of the model files and has a library of its name.
+# DONT_USE mirrors the platform's list for layout (no xp or x1p sizes, scan
+# flops or clock gates), so that the router gets no barred cell.
+ASAP7_LIB_DIR     ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS    = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib)
+SYNTH_MACRO_CELLS  = $(shell sed -n 's/^[[:space:]]*module[[:space:]]\{1,\}\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(call listed,$(MODELS_F)))
+SYNTH_DONT_USE     = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_PATHS       ?= 20
+SYNTH_RESET       ?= rst_n
+SYNTH = $(PYTHON) tools/synth --top $(TOP) --sdc $(SYN_SDC) -f $(RTL_F) --reset $(SYNTH_RESET) \
+  $(foreach l,$(SYNTH_CELL_LIBS),--lib $(l)) \
+  $(foreach m,$(SYNTH_MACRO_CELLS),--macro-lib $(ASAP7_LIB_DIR)/$(m).lib) \
+  $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') \
+  --threads $(NPROC) --paths $(SYNTH_PATHS)
