@@ -67,3 +67,12 @@ vbuild: check-files
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis at the slow corner: the full-size build, and one engine for quick turns
+SYN_SDC := syn/$(TOP).sdc
+SYN_DIR := $(BUILD)/synth
+.PHONY: synth synth-small
+synth: check-files
+	$(SYNTH) --out $(SYN_DIR)/full
+synth-small: check-files
+	$(SYNTH) --out $(SYN_DIR)/small -GNUM_ENGINES=1
