@@ -31,6 +31,7 @@ help:
 	@echo "make elab    synthesis lint of $(RTL_F), both builds: no latches, loops, undriven or multiply driven nets"
 	@echo "make test    every test of dv/tests/tests.list; TEST_ARGS='-j N --timeout S NAME...'"
 	@echo "make vbuild  Verilator build of the testbench $(TB_F) (top $(TB_TOP))"
+	@echo "make synth   synthesis of the full-size build at the slow corner (synth-small: one engine)"
 	@echo "make clean   remove $(BUILD)/"
 	@echo "Builds: default, and noopt ($(PARAMS_noopt)); lint-noopt etc. run one."
 
