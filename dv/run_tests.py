@@ -5,7 +5,8 @@ tests.list, one test a line (# starts a comment):
     name  filelist  top  seed  [-GNAME=VALUE | +plusarg ...]
 Each test runs as `SIM filelist top seed extra...` from the repository root
 (SIM defaults to tools/sim, which maps these words to the simulator's options)
-with its log in build/test/<name>.log.
+with its log in build/test/<name>.log. A filelist ending in .py names a Python
+test instead, run as `python3 script --seed seed extra...` (top is ignored).
 
 A test passes when the simulator exits 0, within the timeout, and its output
 has a line starting "TEST PASSED" and no line containing "TEST FAILED",
@@ -58,10 +59,18 @@ running = set()  # process groups of running simulations, ended on interrupt
 running_lock = threading.Lock()
 
 
+def command(args, sim):
+    """The simulator command, or the interpreter for a Python test (a filelist ending in .py)."""
+    script, _top, seed, *extra = args
+    if script.endswith(".py"):
+        return [sys.executable, str(ROOT / script), "--seed", seed] + extra
+    return sim + args
+
+
 def run_one(name, args, sim, timeout, logdir):
     """Run one test; return (passed, reason, seconds)."""
     log = logdir / f"{name}.log"
-    cmd = sim + args
+    cmd = command(args, sim)
     start = time.monotonic()
     with open(log, "w") as out:
         out.write(f"# test {name}\n# command: {shlex.join(cmd)}\n")
