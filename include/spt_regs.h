@@ -13,6 +13,8 @@
 #define SPT_GLOBAL_BASE     0x00000u
 #define SPT_CHAN_BASE       0x01000u
 #define SPT_CHAN_STRIDE     0x80u
+#define SPT_MON_BASE        0x08000u
+#define SPT_MON_STRIDE      0x20u
 #define SPT_CODE_BASE       0x40000u
 #define SPT_CODE_STRIDE     0x800u
 #define SPT_NUM_CHANNELS    64u
@@ -20,9 +22,12 @@
 #define SPT_SEC_BASE_WORD   320u
 #define SPT_SEC_WORDS       64u
 #define SPT_CFG_WORDS       23u
+#define SPT_CFG_WORDS_ALL   26u
 
 #define SPT_CHAN_ADDR(chan, offset) \
   (SPT_CHAN_BASE + SPT_CHAN_STRIDE * (unsigned)(chan) + (unsigned)(offset))
+#define SPT_MON_ADDR(chan, offset) \
+  (SPT_MON_BASE + SPT_MON_STRIDE * (unsigned)(chan) + (unsigned)(offset))
 #define SPT_CODE_ADDR(chan, word) \
   (SPT_CODE_BASE + SPT_CODE_STRIDE * (unsigned)(chan) + 4u * (unsigned)(word))
 #define SPT_SEC_ADDR(chan, word) SPT_CODE_ADDR((chan), SPT_SEC_BASE_WORD + (unsigned)(word))
@@ -188,6 +193,8 @@
 #define SPT_CH_MON1_ACCESS           SPT_ACCESS_RW
 #define SPT_CH_MON1_PLI_THR_MASK     0x0000FFFFu
 #define SPT_CH_MON1_PLI_THR_SHIFT    0u
+#define SPT_CH_MON1_WINDOW_MASK      0x00FF0000u
+#define SPT_CH_MON1_WINDOW_SHIFT     16u
 
 /* Coefficient sets of seven words each */
 #define SPT_CH_COEF_TRACK            0x24u
@@ -260,6 +267,41 @@
 #define SPT_CH_STATUS_GEN_SHIFT      8u
 #define SPT_CH_STATUS_SESSION_MASK   0x00FF0000u
 #define SPT_CH_STATUS_SESSION_SHIFT  16u
+
+/* Channel monitor window, offsets inside a channel's monitor window. The three
+ * words are configuration words 23 to 25 of a COMMIT, undefined after reset
+ * like the others. Other offsets return SLVERR. */
+#define SPT_MON_MON2                 0x00u
+#define SPT_MON_MON2_ACCESS          SPT_ACCESS_RW
+#define SPT_MON_MON2_ENERGY_THR_MASK  0x000000FFu
+#define SPT_MON_MON2_ENERGY_THR_SHIFT 0u
+#define SPT_MON_MON2_WD_THR_MASK     0x0000FF00u
+#define SPT_MON_MON2_WD_THR_SHIFT    8u
+#define SPT_MON_MON2_WD_LIMIT_MASK   0x00FF0000u
+#define SPT_MON_MON2_WD_LIMIT_SHIFT  16u
+#define SPT_MON_MON2_SLIP_THR_MASK   0xFF000000u
+#define SPT_MON_MON2_SLIP_THR_SHIFT  24u
+
+#define SPT_MON_REC0                 0x04u
+#define SPT_MON_REC0_ACCESS          SPT_ACCESS_RW
+#define SPT_MON_REC0_STEP_MASK       0x0000FFFFu
+#define SPT_MON_REC0_STEP_SHIFT      0u
+#define SPT_MON_REC0_COUNT_MASK      0x00FF0000u
+#define SPT_MON_REC0_COUNT_SHIFT     16u
+#define SPT_MON_REC0_DWELL_MASK      0x0F000000u
+#define SPT_MON_REC0_DWELL_SHIFT     24u
+#define SPT_MON_REC0_MAX_FAIL_MASK   0xF0000000u
+#define SPT_MON_REC0_MAX_FAIL_SHIFT  28u
+#define SPT_REC_SWEEP_MIN            0x30000u
+
+#define SPT_MON_REC1                 0x08u
+#define SPT_MON_REC1_ACCESS          SPT_ACCESS_RW
+#define SPT_MON_REC1_WAIT_MASK       0x000000FFu
+#define SPT_MON_REC1_WAIT_SHIFT      0u
+#define SPT_MON_REC1_LOCK_HOLD_MASK  0x0000FF00u
+#define SPT_MON_REC1_LOCK_HOLD_SHIFT 8u
+#define SPT_MON_REC1_RAMP_HOLD_MASK  0x00FF0000u
+#define SPT_MON_REC1_RAMP_HOLD_SHIFT 16u
 
 /* Causes in STATUS and REFUSAL */
 #define SPT_CAUSE_NONE               0u

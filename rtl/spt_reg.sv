@@ -42,13 +42,17 @@ module spt_reg
   localparam int unsigned RAM_DEPTH = NUM_CHANNELS * CHAN_WORDS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned CHAN_ADDR_W = CHANNEL_W + CHAN_WORD_W;
+  localparam int unsigned MON_CHAN_ADDR_W = CHANNEL_W + MON_WORD_W;
+  localparam int unsigned MON_DEPTH = NUM_CHANNELS * MON_WORDS;
+  localparam int unsigned MON_ADDR_W = $clog2(MON_DEPTH);
   localparam int unsigned CODE_LIMIT = SECONDARY_ENABLE ? CODE_WINDOW_WORDS : CODE_WORDS;
   localparam logic [AXI_STRB_W-1:0] FULL_STRB = '1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     REGION_NONE,
     REGION_GLOBAL,
     REGION_CHAN,
+    REGION_MON,
     REGION_CODE
   } region_e;
 
@@ -82,6 +86,9 @@ module spt_reg
   logic                               write_q;
   logic        [       CHANNEL_W-1:0] channel_q;
   logic        [     CHAN_WORD_W-1:0] word_q;
+  logic        [     MON_INDEX_W-1:0] mon_index_q;
+  logic                               mon_mapped;
+  logic                               cfg_refused;
   logic        [     GLB_INDEX_W-1:0] glb_index_q;
   logic                               glb_valid;
   logic        [      AXI_DATA_W-1:0] glb_rdata;
@@ -99,13 +106,24 @@ module spt_reg
   logic        [      RAM_ADDR_W-1:0] ram_addr;
   logic        [      RAM_WORD_W-1:0] ram_wdata;
   logic        [      RAM_WORD_W-1:0] ram_rdata;
+  logic        [      AXI_DATA_W-1:0] chan_rdata;
   logic        [      AXI_DATA_W-1:0] chan_merged;
+
+  // Monitor word RAM
+  logic                               acc_mon_en;
+  logic                               acc_mon_we;
+  logic                               mon_en;
+  logic                               mon_we;
+  logic        [      MON_ADDR_W-1:0] mon_addr;
+  logic        [      RAM_WORD_W-1:0] mon_rdata;
 
   // Command sequencer and channel state
   logic                               cmd_req;
   logic                               cmd_done;
   logic                               cmd_ram_en;
   logic        [     CHAN_ADDR_W-1:0] cmd_ram_addr;
+  logic                               cmd_mon_en;
+  logic        [ MON_CHAN_ADDR_W-1:0] cmd_mon_addr;
   logic        [       CHANNEL_W-1:0] sel_channel;
   logic                               sel_running;
   logic                               sel_busy;
@@ -194,6 +212,9 @@ module spt_reg
     end else if ((req_addr[19:14] == '0) && (req_addr[13:12] != 2'b11)) begin
       region  = REGION_CHAN;
       channel = {1'(req_addr[13:12] - 2'b01), req_addr[11:7]};
+    end else if (req_addr[AXI_ADDR_W-1:MON_SPAN_W] == MON_BASE_INDEX) begin
+      region  = REGION_MON;
+      channel = req_addr[MON_SPAN_W-1:MON_STRIDE_W];
     end else if (req_addr[19:17] == 3'b010) begin
       region  = REGION_CODE;
       channel = req_addr[16:11];
@@ -220,10 +241,12 @@ module spt_reg
                 if (write_q && req_wstrb[0] && (req_wdata[1:0] != 2'b00)) begin
                   state_q <= ACC_COMMAND;
                 end
-              end else if (word_q != WORD_LOCK_STATUS) begin
-                if (!(write_q && (word_q <= WORD_LAST_CFG) && rd_busy)) begin
-                  state_q <= ACC_CHAN_DATA;
-                end
+              end else if ((word_q != WORD_LOCK_STATUS) && !cfg_refused) begin
+                state_q <= ACC_CHAN_DATA;
+              end
+            end else if (region_q == REGION_MON) begin
+              if (mon_mapped && !cfg_refused) begin
+                state_q <= ACC_CHAN_DATA;
               end
             end else if (region_q == REGION_CODE) begin
               if ((code_word_q < CODE_WORD_ADDR_W'(CODE_LIMIT))
@@ -266,12 +289,19 @@ module spt_reg
       channel_q <= channel;
       channel_absent_q <= {1'b0, channel[CHANNEL_W-1:SLOT_W]} >= (ENGINE_W + 1)'(NUM_ENGINES);
       word_q <= req_addr[6:2];
+      mon_index_q <= req_addr[MON_STRIDE_W-1:2];
       glb_index_q <= req_addr[11:2];
       code_word_q <= req_addr[10:2];
     end
   end
 
   assign req_done = state_q == ACC_RESP;
+
+  // Refuse configuration writes while a commit is busy
+  assign mon_mapped = mon_index_q < MON_INDEX_W'(MON_CFG_WORDS);
+  assign cfg_refused = write_q && rd_busy
+                    && (((region_q == REGION_CHAN) && (word_q <= WORD_LAST_CFG))
+                        || (region_q == REGION_MON));
 
   // Answer the access
   always_ff @(posedge clk) begin
@@ -289,7 +319,11 @@ module spt_reg
             rdata_q <= write_q ? '0 : rd_status;
           end else if (word_q == WORD_LOCK_STATUS) begin
             rdata_q <= write_q ? '0 : rd_lock;
-          end else if (write_q && (word_q <= WORD_LAST_CFG) && rd_busy) begin
+          end else if (cfg_refused) begin
+            resp_q <= RESP_SLVERR;
+          end
+        end else if (region_q == REGION_MON) begin
+          if (!mon_mapped || cfg_refused) begin
             resp_q <= RESP_SLVERR;
           end
         end else if ((code_word_q >= CODE_WORD_ADDR_W'(CODE_LIMIT))
@@ -299,7 +333,7 @@ module spt_reg
       end
       ACC_CHAN_DATA: begin
         if (!write_q) begin
-          rdata_q <= ram_rdata[AXI_DATA_W-1:0];
+          rdata_q <= chan_rdata;
         end
       end
       ACC_CODE, ACC_CODE_WAIT: begin
@@ -341,13 +375,19 @@ module spt_reg
       .irq           (irq)
   );
 
-  // Channel words, read then merged on a write
-  assign acc_ram_en = ((state_q == ACC_DISPATCH) && (region_q == REGION_CHAN)
-                       && !channel_absent_q && (word_q != WORD_COMMAND)
-                       && (word_q != WORD_LOCK_STATUS))
-                   || ((state_q == ACC_CHAN_DATA) && write_q);
-  assign acc_ram_we = state_q == ACC_CHAN_DATA;
-  assign chan_merged = (ram_rdata[AXI_DATA_W-1:0] & ~write_mask) | (req_wdata & write_mask);
+  // Channel and monitor words, read then merged on a write
+  assign acc_ram_en = (region_q == REGION_CHAN)
+                   && (((state_q == ACC_DISPATCH) && !channel_absent_q
+                        && (word_q != WORD_COMMAND) && (word_q != WORD_LOCK_STATUS))
+                       || ((state_q == ACC_CHAN_DATA) && write_q));
+  assign acc_ram_we = (region_q == REGION_CHAN) && (state_q == ACC_CHAN_DATA);
+  assign acc_mon_en = (region_q == REGION_MON)
+                   && (((state_q == ACC_DISPATCH) && !channel_absent_q && mon_mapped)
+                       || ((state_q == ACC_CHAN_DATA) && write_q));
+  assign acc_mon_we = (region_q == REGION_MON) && (state_q == ACC_CHAN_DATA);
+  assign chan_rdata = (region_q == REGION_MON) ? mon_rdata[AXI_DATA_W-1:0]
+                                               : ram_rdata[AXI_DATA_W-1:0];
+  assign chan_merged = (chan_rdata & ~write_mask) | (req_wdata & write_mask);
 
   assign ram_en = acc_ram_en || cmd_ram_en;
   assign ram_we = acc_ram_we && !cmd_ram_en;
@@ -366,6 +406,23 @@ module spt_reg
       .rdata(ram_rdata)
   );
 
+  // Keep the monitor words in a RAM of their own, with the same parity
+  assign mon_en = acc_mon_en || cmd_mon_en;
+  assign mon_we = acc_mon_we && !cmd_mon_en;
+  assign mon_addr = MON_ADDR_W'(cmd_mon_en ? cmd_mon_addr : {channel_q, mon_index_q[MON_WORD_W-1:0]});
+
+  spt_ram_sp #(
+      .WIDTH(RAM_WORD_W),
+      .DEPTH(MON_DEPTH)
+  ) u_mon_ram (
+      .clk  (clk),
+      .en   (mon_en),
+      .we   (mon_we),
+      .addr (mon_addr),
+      .wdata(ram_wdata),
+      .rdata(mon_rdata)
+  );
+
   // Commands
   assign cmd_req = state_q == ACC_COMMAND;
 
@@ -381,6 +438,9 @@ module spt_reg
       .ram_en        (cmd_ram_en),
       .ram_addr      (cmd_ram_addr),
       .ram_rdata     (ram_rdata),
+      .mon_en        (cmd_mon_en),
+      .mon_addr      (cmd_mon_addr),
+      .mon_rdata     (mon_rdata),
       .sel_channel   (sel_channel),
       .sel_running   (sel_running),
       .sel_busy      (sel_busy),

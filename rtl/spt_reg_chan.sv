@@ -201,9 +201,11 @@ module spt_reg_chan
           end else if (notify_any && (notify_pick == CHANNEL)) begin
             notify_q <= 1'b0;
           end
+          // Drop a queued engine stop when a START or STOP replaces the session first,
+          // because the stop carries the new session and would cancel it.
           if (fail_stop && !evt_stop) begin
             kill_q <= 1'b1;
-          end else if (kill_ack && (kill_channel == CHANNEL)) begin
+          end else if (seq_resession || (kill_ack && (kill_channel == CHANNEL))) begin
             kill_q <= 1'b0;
           end
         end

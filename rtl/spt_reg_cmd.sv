@@ -20,6 +20,11 @@ module spt_reg_cmd
     output logic [CHANNEL_W+CHAN_WORD_W-1:0] ram_addr,
     input  logic [             AXI_DATA_W:0] ram_rdata,
 
+    // monitor word RAM
+    output logic                            mon_en,
+    output logic [CHANNEL_W+MON_WORD_W-1:0] mon_addr,
+    input  logic [            AXI_DATA_W:0] mon_rdata,
+
     // channel state
     output logic        [CHANNEL_W-1:0] sel_channel,
     input  logic                        sel_running,
@@ -74,6 +79,16 @@ module spt_reg_cmd
   localparam int unsigned TOP_SHIFT = 32 - SPLIT;
   localparam int unsigned EPOCH_PRODUCT_W = 8 + CODE_CHIP_W;
   localparam int unsigned NUM_KAPPA = 2;
+  localparam int unsigned KAPPA_PULL = 0;
+  localparam int unsigned STEP_W = 16;
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned STEP_SHIFT = 16;
+  localparam int unsigned SWEEP_W = COUNT_W + STEP_W;
+  localparam int unsigned SWEEP_TOP_W = SWEEP_W - STEP_SHIFT;
+  localparam int unsigned SWEEP_CHIPS = 3;
+  localparam int unsigned PULL_SPAN_W = M_W + STEP_W;
+  localparam int unsigned PULL_PRODUCT_W = PULL_SPAN_W + FACTOR_W;
+  localparam int unsigned PULL_TOP_W = PULL_PRODUCT_W - STEP_SHIFT;
   localparam logic [CODE_CHIP_W-1:0] CODE_LEN_MAX = CODE_CHIP_W'(MAX_CODE_LEN);
   localparam logic [SEC_LEN_W-1:0] SEC_LEN_MAX = SEC_LEN_W'(MAX_SEC_LEN);
 
@@ -99,9 +114,13 @@ module spt_reg_cmd
   cause_e                            cause_q;
 
   // RAM read pipe
+  logic                              commit_read;
+  logic                              mon_pick;
   logic                              rd_valid_q;
   logic                              rd_copy_q;
+  logic                              rd_mon_q;
   logic        [    CHAN_WORD_W-1:0] rd_word_q;
+  logic        [       AXI_DATA_W:0] rd_data;
   logic                              rd_parity_bad;
   logic                              parity_bad_q;
 
@@ -109,6 +128,8 @@ module spt_reg_cmd
   chan_fixed_t                       fixed_q;
   logic        [               31:0] spacing_q;
   logic        [        KAPPA_W-1:0] kappa_q         [NUM_KAPPA];
+  logic        [         STEP_W-1:0] rec_step_q;
+  logic        [        COUNT_W-1:0] rec_count_q;
   logic        [               31:0] ho_start_q;
   logic        [    CODE_CHIP_W-1:0] ho_chip_q;
   logic        [    CODE_CHIP_W-1:0] ho_echip_q;
@@ -136,6 +157,12 @@ module spt_reg_cmd
   logic        [  LOW_PRODUCT_W-1:0] low_product_q   [NUM_KAPPA];
   logic        [ HIGH_PRODUCT_W-1:0] high_product_q  [NUM_KAPPA];
   logic        [          TOP_W-1:0] top_q           [NUM_KAPPA];
+  logic        [    PULL_SPAN_W-1:0] pull_span_q;
+  logic        [    SWEEP_TOP_W-1:0] sweep_top_q;
+  logic                              no_offsets_q;
+  logic        [     PULL_TOP_W-1:0] pull_top_q;
+  logic                              short_sweep_q;
+  logic                              bad_recovery_q;
   logic                              bad_config_b;
   logic                              bad_config_c_q;
   logic                              bad_kappa;
@@ -151,19 +178,25 @@ module spt_reg_cmd
 
   assign sel_channel = (state_q != ST_IDLE) ? channel_q : kill_valid ? kill_channel : cmd_channel;
 
-  // Read one channel word a cycle
-  assign ram_en = (state_q == ST_COMMIT_READ) || (state_q == ST_COMMIT_COPY)
-               || (state_q == ST_START_READ);
+  // Read one word a cycle, the commit taking the monitor words last
+  assign commit_read = (state_q == ST_COMMIT_READ) || (state_q == ST_COMMIT_COPY);
+  assign mon_pick = word_q >= WORD_FIRST_MON;
+  assign ram_en = (commit_read && !mon_pick) || (state_q == ST_START_READ);
   assign ram_addr = {channel_q, word_q};
-  assign rd_parity_bad = ^ram_rdata;
+  assign mon_en = commit_read && mon_pick;
+  assign mon_addr = {channel_q, MON_WORD_W'(word_q - WORD_FIRST_MON)};
+  assign rd_data = rd_mon_q ? mon_rdata : ram_rdata;
+  assign rd_parity_bad = ^rd_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_valid_q <= 1'b0;
       rd_copy_q  <= 1'b0;
+      rd_mon_q   <= 1'b0;
     end else begin
-      rd_valid_q <= ram_en;
+      rd_valid_q <= ram_en || mon_en;
       rd_copy_q  <= state_q == ST_COMMIT_COPY;
+      rd_mon_q   <= mon_en;
     end
   end
 
@@ -173,38 +206,43 @@ module spt_reg_cmd
 
   // Capture the fields the checks and commands need
   always_ff @(posedge clk) begin
-    if (rd_valid_q && !rd_copy_q) begin
+    if (rd_valid_q && !rd_copy_q && rd_mon_q) begin
+      if (rd_word_q == WORD_REC0) begin
+        rec_step_q  <= rd_data[15:0];
+        rec_count_q <= rd_data[23:16];
+      end
+    end else if (rd_valid_q && !rd_copy_q) begin
       case (rd_word_q)
         WORD_MODE: begin
-          fixed_q.boc   <= ram_rdata[0];
-          fixed_q.boc_m <= ram_rdata[7:4];
+          fixed_q.boc   <= rd_data[0];
+          fixed_q.boc_m <= rd_data[7:4];
         end
         WORD_CODE: begin
-          fixed_q.code_len  <= ram_rdata[13:0];
-          fixed_q.epoch_len <= ram_rdata[29:16];
+          fixed_q.code_len  <= rd_data[13:0];
+          fixed_q.epoch_len <= rd_data[29:16];
         end
         WORD_INTEG: begin
-          fixed_q.integ_epochs <= ram_rdata[7:0];
-          fixed_q.epochs_per_code <= ram_rdata[15:8];
-          fixed_q.sec_len <= ram_rdata[27:16];
+          fixed_q.integ_epochs <= rd_data[7:0];
+          fixed_q.epochs_per_code <= rd_data[15:8];
+          fixed_q.sec_len <= rd_data[27:16];
         end
-        WORD_SPACING: spacing_q <= ram_rdata[31:0];
+        WORD_SPACING: spacing_q <= rd_data[31:0];
         WORD_KAPPA: begin
-          kappa_q[0] <= ram_rdata[7:0];
-          kappa_q[1] <= ram_rdata[15:8];
+          kappa_q[0] <= rd_data[7:0];
+          kappa_q[1] <= rd_data[15:8];
         end
-        WORD_HO_START: ho_start_q <= ram_rdata[31:0];
+        WORD_HO_START: ho_start_q <= rd_data[31:0];
         WORD_HO_CHIP: begin
-          ho_chip_q  <= ram_rdata[13:0];
-          ho_echip_q <= ram_rdata[29:16];
+          ho_chip_q  <= rd_data[13:0];
+          ho_echip_q <= rd_data[29:16];
         end
-        WORD_HO_FRAC: ho_frac_q <= ram_rdata[31:0];
-        WORD_HO_CODE_RATE: ho_code_rate_q <= ram_rdata[31:0];
-        WORD_HO_PHASE: ho_phase_q <= ram_rdata[31:0];
-        WORD_HO_CARR_RATE: ho_carr_rate_q <= ram_rdata[31:0];
+        WORD_HO_FRAC: ho_frac_q <= rd_data[31:0];
+        WORD_HO_CODE_RATE: ho_code_rate_q <= rd_data[31:0];
+        WORD_HO_PHASE: ho_phase_q <= rd_data[31:0];
+        WORD_HO_CARR_RATE: ho_carr_rate_q <= rd_data[31:0];
         WORD_HO_COUNTS: begin
-          ho_ecount_q <= ram_rdata[7:0];
-          ho_sec_q <= ram_rdata[26:16];
+          ho_ecount_q <= rd_data[7:0];
+          ho_sec_q <= rd_data[26:16];
         end
         default: ;
       endcase
@@ -259,6 +297,17 @@ module spt_reg_cmd
     end
   end
 
+  // Check the recovery step against the pull-in kappa and the sweep against three chips.
+  // COUNT 0 is refused, because (COUNT - 1) * STEP is then negative.
+  always_ff @(posedge clk) begin
+    pull_span_q <= fixed_q.boc_m * rec_step_q;
+    sweep_top_q <= SWEEP_TOP_W'((SWEEP_W'(rec_count_q - 1'b1) * rec_step_q) >> STEP_SHIFT);
+    no_offsets_q <= rec_count_q == '0;
+    pull_top_q <= PULL_TOP_W'((PULL_PRODUCT_W'(pull_span_q) * factor_a_q[KAPPA_PULL]) >> STEP_SHIFT);
+    short_sweep_q <= no_offsets_q || (sweep_top_q < SWEEP_TOP_W'(SWEEP_CHIPS));
+    bad_recovery_q <= short_sweep_q || (pull_top_q >= PULL_TOP_W'(limit_b_q[KAPPA_PULL]));
+  end
+
   assign bad_config_b = bad_field_b_q || bad_epochs_q;
 
   always_comb begin
@@ -268,7 +317,7 @@ module spt_reg_cmd
     end
   end
 
-  assign commit_bad = bad_config_c_q || (boc_c_q && bad_kappa);
+  assign commit_bad = bad_config_c_q || (boc_c_q && (bad_kappa || bad_recovery_q));
 
   // Check the handover against the committed configuration
   always_ff @(posedge clk) begin
@@ -318,7 +367,7 @@ module spt_reg_cmd
 
         ST_COMMIT_READ: begin
           word_q <= word_q + 1'b1;
-          if (word_q == WORD_LAST_CFG) begin
+          if (word_q == WORD_LAST_COPY) begin
             state_q <= ST_COMMIT_CHECK;
           end
         end
@@ -341,7 +390,7 @@ module spt_reg_cmd
 
         ST_COMMIT_COPY: begin
           word_q <= word_q + 1'b1;
-          if (word_q == WORD_LAST_CFG) begin
+          if (word_q == WORD_LAST_COPY) begin
             state_q <= ST_COMMIT_APPLY;
           end
         end
@@ -504,7 +553,7 @@ module spt_reg_cmd
     cfg_channel <= channel_q;
     cfg_bank <= !sel_gen[0];
     cfg_word <= rd_word_q;
-    cfg_data <= ram_rdata[31:0];
+    cfg_data <= rd_data[31:0];
   end
 
 endmodule

@@ -15,6 +15,16 @@ package spt_reg_pkg;
   localparam int unsigned CODE_WINDOW_WORDS = CODE_WORDS + SEC_WORDS;
   localparam int unsigned GLB_INDEX_W = 10;
 
+  // Monitor window, four RAM words a channel of which the first three are mapped
+  localparam int unsigned MON_STRIDE_W = $clog2(MON_WINDOW_SIZE);
+  localparam int unsigned MON_SPAN_W = CHANNEL_W + MON_STRIDE_W;
+  localparam int unsigned MON_INDEX_W = MON_STRIDE_W - 2;
+  localparam int unsigned MON_WORDS = 4;
+  localparam int unsigned MON_WORD_W = 2;
+  localparam int unsigned MON_CFG_WORDS = CFG_WORDS_ALL - CFG_WORDS;
+  localparam logic [AXI_ADDR_W-MON_SPAN_W-1:0] MON_BASE_INDEX =
+      (AXI_ADDR_W - MON_SPAN_W)'(MON_WINDOW_BASE >> MON_SPAN_W);
+
   typedef enum logic [1:0] {
     RESP_OKAY   = 2'b00,
     RESP_SLVERR = 2'b10
@@ -67,6 +77,11 @@ package spt_reg_pkg;
   localparam logic [CHAN_WORD_W-1:0] WORD_HO_CARR_RATE = CHAN_WORD_W'(CH_HO_CARR_RATE >> 2);
   localparam logic [CHAN_WORD_W-1:0] WORD_HO_COUNTS = CHAN_WORD_W'(CH_HO_COUNTS >> 2);
   localparam logic [CHAN_WORD_W-1:0] WORD_COMMAND = CHAN_WORD_W'(CH_COMMAND >> 2);
+
+  // Monitor words in the loop processor's numbering of the configuration
+  localparam logic [CHAN_WORD_W-1:0] WORD_FIRST_MON = CHAN_WORD_W'(CFG_WORDS);
+  localparam logic [CHAN_WORD_W-1:0] WORD_REC0 = CHAN_WORD_W'(CFG_WORDS + (MON_REC0 >> 2));
+  localparam logic [CHAN_WORD_W-1:0] WORD_LAST_COPY = CHAN_WORD_W'(CFG_WORDS_ALL - 1);
 
   // Commands written to COMMAND[1:0]
   typedef enum logic [1:0] {
