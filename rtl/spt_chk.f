@@ -1,5 +1,9 @@
 rtl/chk/spt_sch_chk.sv
 rtl/chk/spt_sch_bind.sv
+rtl/chk/spt_rep_chk.sv
+rtl/chk/spt_rep_bind.sv
+rtl/chk/spt_cor_chk.sv
+rtl/chk/spt_cor_bind.sv
 rtl/chk/spt_top_chk.sv
 rtl/chk/spt_meas_chk.sv
 rtl/chk/spt_top_bind.sv

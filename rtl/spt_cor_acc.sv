@@ -3,20 +3,20 @@
 module spt_cor_acc
   import spt_pkg::*;
 #(
-  parameter int unsigned WIPED_W = 10
+    parameter int unsigned WIPED_W = 10
 ) (
-  input  logic                      clk,
-  input  logic                      load,
-  input  cacc_t                     load_acc,
-  input  logic                      load_sat,
-  input  logic                      step,
-  input  logic                      restart,
-  input  logic                      open,
-  input  logic                      negate,
-  input  logic signed [WIPED_W-1:0] wiped_re,
-  input  logic signed [WIPED_W-1:0] wiped_im,
-  output cacc_t                     acc,
-  output logic                      sat
+    input  logic                      clk,
+    input  logic                      load,
+    input  cacc_t                     load_acc,
+    input  logic                      load_sat,
+    input  logic                      step,
+    input  logic                      restart,
+    input  logic                      open,
+    input  logic                      negate,
+    input  logic signed [WIPED_W-1:0] wiped_re,
+    input  logic signed [WIPED_W-1:0] wiped_im,
+    output cacc_t                     acc,
+    output logic                      sat
 );
 
   localparam int unsigned TERM_W = WIPED_W + 1;
@@ -34,11 +34,10 @@ module spt_cor_acc
 
   // add one part and clamp to the 28-bit range
   function automatic part_t add_part(input logic signed [ACC_W-1:0] base,
-                                     input logic signed [WIPED_W-1:0] wiped,
-                                     input logic use_term,
+                                     input logic signed [WIPED_W-1:0] wiped, input logic use_term,
                                      input logic flip);
     logic signed [TERM_W-1:0] term;
-    logic signed [SUM_W-1:0]  sum;
+    logic signed [ SUM_W-1:0] sum;
     part_t                    part;
     term = TERM_W'(wiped);
     if (flip) term = -term;

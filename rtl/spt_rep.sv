@@ -1,15 +1,15 @@
-// Replica unit: carrier and code NCOs, chip window, gates
+// Replica unit
 
 module spt_rep
   import spt_pkg::*;
 #(
-  parameter bit VEVL_ENABLE = 1,
-  parameter bit SECONDARY_ENABLE = 1
+    parameter bit VEVL_ENABLE = 1,
+    parameter bit SECONDARY_ENABLE = 1
 ) (
-  input logic              clk,
-  input logic              rst_n,
-        spt_slot_if.datapath slot,
-        spt_corr_if.rep    corr
+    input logic                clk,
+    input logic                rst_n,
+          spt_slot_if.datapath slot,
+          spt_corr_if.rep      corr
 );
 
   localparam int unsigned LOOKAHEAD = 8;
@@ -19,44 +19,36 @@ module spt_rep
   localparam int unsigned WINDOW_NEXT = WINDOW + 1;
   localparam int unsigned STEP_W = 34;
   localparam int unsigned DELTA_W = 3;
-  localparam int unsigned INDEX_W = CODE_CHIP_W + 4;
+  localparam int unsigned INDEX_W = CODE_CHIP_W + 2;
   localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(BLOCK_SAMPLES - 1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
+    ST_STEP,
     ST_FILL,
     ST_RUN,
     ST_DRAIN
   } state_e;
 
-  // reduce base + delta into [0, len), delta -3 to +2, len at least 1
+  // reduce base + delta into [0, len) for delta -3 to +2
   function automatic logic [CODE_CHIP_W-1:0] wrap_index(input logic [CODE_CHIP_W-1:0] base,
                                                         input logic signed [DELTA_W-1:0] delta,
                                                         input logic [CODE_CHIP_W-1:0] len);
     logic signed [INDEX_W-1:0] value;
     logic signed [INDEX_W-1:0] span;
-    logic signed [INDEX_W-1:0] up1;
-    logic signed [INDEX_W-1:0] up2;
-    logic signed [INDEX_W-1:0] down1;
-    logic signed [INDEX_W-1:0] down2;
-    logic [CODE_CHIP_W-1:0]    up3;
+    logic signed [INDEX_W-1:0] down;
+    logic [CODE_CHIP_W-1:0]    up;
     logic [CODE_CHIP_W-1:0]    index;
     value = signed'(INDEX_W'(base)) + INDEX_W'(delta);
     span  = signed'(INDEX_W'(len));
-    up1   = value + span;
-    up2   = value + (span <<< 1);
-    up3   = CODE_CHIP_W'(up1 + (span <<< 1));
-    down1 = value - span;
-    down2 = value - (span <<< 1);
-    index = value[CODE_CHIP_W-1:0];
-    if (value < 0) begin
-      if (up1 >= 0) index = up1[CODE_CHIP_W-1:0];
-      else if (up2 >= 0) index = up2[CODE_CHIP_W-1:0];
-      else index = up3;
-    end else if (down1 >= 0) begin
-      if (down2 >= 0) index = down2[CODE_CHIP_W-1:0];
-      else index = down1[CODE_CHIP_W-1:0];
-    end
+    up    = CODE_CHIP_W'(value + span);
+    down  = value - span;
+    // lengths of 1 and 2 can wrap more than once
+    if (len == CODE_CHIP_W'(1)) index = '0;
+    else if (len == CODE_CHIP_W'(2)) index = CODE_CHIP_W'(value[0]);
+    else if (value < 0) index = up;
+    else if (down >= 0) index = down[CODE_CHIP_W-1:0];
+    else index = value[CODE_CHIP_W-1:0];
     return index;
   endfunction
 
@@ -70,98 +62,102 @@ module spt_rep
   endfunction
 
   // slot control
-  state_e                      state_q;
-  logic                        switched_q;
-  logic                        pend_armed_q;
-  logic                        poison_q;
-  logic [LOOKAHEAD_W-1:0]      la_count_q;
+  state_e                              state_q;
+  logic                                switched_q;
+  logic                                pend_armed_q;
+  logic                                poison_q;
+  logic        [      LOOKAHEAD_W-1:0] la_count_q;
 
   // slot inputs held for the slot
-  logic [CHANNEL_W-1:0]        channel_q;
-  logic [BLOCK_TAG_W-1:0]      block_tag_q;
-  logic [SESSION_W-1:0]        session_q;
-  eng_cfg_t                    cfg_old_q;
-  logic [GEN_W-1:0]            gen_old_q;
-  eng_cfg_t                    pend_cfg_q;
-  logic [GEN_W-1:0]            pend_gen_q;
-  logic                        meas_hit_q;
-  logic [OFFSET_W-1:0]         meas_offset_q;
+  logic        [        CHANNEL_W-1:0] channel_q;
+  logic        [      BLOCK_TAG_W-1:0] block_tag_q;
+  logic        [        SESSION_W-1:0] session_q;
+  eng_cfg_t                            cfg_old_q;
+  logic        [            GEN_W-1:0] gen_old_q;
+  eng_cfg_t                            pend_cfg_q;
+  logic        [            GEN_W-1:0] pend_gen_q;
+  logic                                upd_valid_q;
+  logic        [                 31:0] upd_code_rate_q;
+  logic signed [                 31:0] upd_carrier_rate_q;
+  logic signed [           STEP_W-1:0] upd_step_q;
+  logic                                meas_hit_q;
+  logic        [         OFFSET_W-1:0] meas_offset_q;
 
   // channel state
-  nco_state_t                  nco_q;
-  logic                        boundary_q;
-  logic [CORR_COUNT_W-1:0]     count_q;
-  logic [LOOKAHEAD-1:0]        la_q;
+  nco_state_t                          nco_q;
+  logic                                boundary_q;
+  logic        [     CORR_COUNT_W-1:0] count_q;
+  logic        [        LOOKAHEAD-1:0] la_q;
 
   // measurement capture
-  logic [GEN_W-1:0]            marker_gen_q;
-  logic [CODE_CHIP_W-1:0]      marker_chip_q;
-  logic [31:0]                 marker_frac_q;
-  logic [SEC_INDEX_W-1:0]      marker_sec_q;
-  logic [31:0]                 marker_phase_q;
-  logic signed [31:0]          marker_cycles_q;
-  logic [CORR_COUNT_W-1:0]     marker_count_q;
+  logic        [            GEN_W-1:0] marker_gen_q;
+  logic        [      CODE_CHIP_W-1:0] marker_chip_q;
+  logic        [                 31:0] marker_frac_q;
+  logic        [      SEC_INDEX_W-1:0] marker_sec_q;
+  logic        [                 31:0] marker_phase_q;
+  logic signed [                 31:0] marker_cycles_q;
+  logic        [     CORR_COUNT_W-1:0] marker_count_q;
 
   // code step
-  logic signed [STEP_W-1:0]    step;
-  logic [32:0]                 step_frac_sum;
-  logic signed [DELTA_W-1:0]   step_delta;
-  logic [CODE_CHIP_W-1:0]      chip_below;
-  logic [CODE_CHIP_W-1:0]      chip_at;
-  logic [CODE_CHIP_W-1:0]      chip_above;
-  logic [1:0]                  sense_at;
-  logic [1:0]                  sense_above;
-  logic [CODE_CHIP_W-1:0]      epoch_at;
-  logic [CODE_CHIP_W-1:0]      epoch_above;
-  logic [CODE_CHIP_W-1:0]      chip_new;
-  logic                        chip_over;
-  logic                        chip_under;
-  logic [CODE_CHIP_W-1:0]      chip_back;
-  logic [CODE_CHIP_W-1:0]      epoch_new;
-  logic [SEC_INDEX_W-1:0]      sec_minus2;
-  logic [SEC_INDEX_W-1:0]      sec_minus1;
-  logic [SEC_INDEX_W-1:0]      sec_plus1;
-  logic [SEC_INDEX_W-1:0]      sec_new;
-  logic [SEC_INDEX_W-1:0]      sec_back;
+  logic        [                 32:0] step_frac_sum;
+  logic signed [          DELTA_W-1:0] step_delta;
+  logic        [      CODE_CHIP_W-1:0] chip_below;
+  logic        [      CODE_CHIP_W-1:0] chip_at;
+  logic        [      CODE_CHIP_W-1:0] chip_above;
+  logic        [                  1:0] sense_at;
+  logic        [                  1:0] sense_above;
+  logic        [      CODE_CHIP_W-1:0] epoch_at;
+  logic        [      CODE_CHIP_W-1:0] epoch_above;
+  logic        [      CODE_CHIP_W-1:0] chip_new;
+  logic                                chip_over;
+  logic                                chip_under;
+  logic        [      CODE_CHIP_W-1:0] chip_back;
+  logic        [      CODE_CHIP_W-1:0] epoch_new;
+  logic        [      SEC_INDEX_W-1:0] sec_minus2;
+  logic        [      SEC_INDEX_W-1:0] sec_minus1;
+  logic        [      SEC_INDEX_W-1:0] sec_plus1;
+  logic        [      SEC_INDEX_W-1:0] sec_new;
+  logic        [      SEC_INDEX_W-1:0] sec_back;
 
   // sample advance
-  logic                        fire;
-  logic                        last_fire;
-  logic                        switch_now;
-  logic                        use_new;
-  logic [CODE_CHIP_W-1:0]      code_len_now;
-  logic [CODE_CHIP_W-1:0]      epoch_len_now;
-  logic [7:0]                  integ_now;
-  logic [SEC_LEN_W-1:0]        sec_len_now;
-  logic [GEN_W-1:0]            gen_now;
-  logic [32:0]                 phase_sum;
-  logic [32:0]                 frac_sum;
-  logic                        code_carry;
-  logic                        chip_wrap;
-  logic                        epoch_wrap;
-  logic                        count_wrap;
-  logic                        sec_wrap;
-  logic                        marker_hit;
-  logic [LOOKAHEAD-1:0]        la_next;
-  logic [LOOKAHEAD_INDEX_W-1:0] la_write;
-  logic                        pop;
+  logic                                fire;
+  logic                                last_fire;
+  logic                                switch_now;
+  logic                                use_new;
+  logic        [      CODE_CHIP_W-1:0] code_len_now;
+  logic        [      CODE_CHIP_W-1:0] epoch_len_now;
+  logic        [                  7:0] integ_now;
+  logic        [        SEC_LEN_W-1:0] sec_len_now;
+  logic        [            GEN_W-1:0] gen_now;
+  logic        [                 32:0] phase_sum;
+  logic        [                 32:0] frac_sum;
+  logic                                code_carry;
+  logic                                chip_wrap;
+  logic                                epoch_wrap;
+  logic                                count_wrap;
+  logic                                sec_wrap;
+  logic                                marker_hit;
+  logic        [        LOOKAHEAD-1:0] la_next;
+  logic        [LOOKAHEAD_INDEX_W-1:0] la_write;
+  logic                                pop;
 
   // chip feed
-  logic                        feed_active;
-  logic                        feed_push;
-  logic                        feed_bit;
-  logic                        feed_ready;
-  logic                        feed_error;
+  logic                                feed_active;
+  logic                                feed_push;
+  logic                                feed_bit;
+  logic                                feed_ready;
+  logic                                feed_error;
 
-  logic                        primed;
-  logic                        smp_ready;
+  logic                                primed;
+  logic                                smp_ready;
 
-  // state, slot-wide flags
-  assign fire      = slot.smp_valid && smp_ready;
+  // accept samples from the primed cycle on, the feed then stays four bits ahead
+  assign fire = slot.smp_valid && smp_ready;
   assign last_fire = fire && (slot.smp_offset == LAST_OFFSET);
-  assign primed    = (state_q == ST_FILL) && (la_count_q >= LOOKAHEAD_W'(WINDOW_NEXT)) && feed_ready;
+  assign primed = (state_q == ST_FILL) && (la_count_q >= LOOKAHEAD_W'(WINDOW_NEXT)) && feed_ready;
   assign smp_ready = (primed || (state_q == ST_RUN)) && (la_count_q >= LOOKAHEAD_W'(WINDOW_NEXT));
 
+  // track the slot state and its flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q      <= ST_IDLE;
@@ -169,7 +165,7 @@ module spt_rep
       pend_armed_q <= 1'b0;
       poison_q     <= 1'b0;
     end else if (slot.load) begin
-      state_q      <= ST_FILL;
+      state_q      <= ST_STEP;
       switched_q   <= 1'b0;
       pend_armed_q <= slot.pend_valid;
       poison_q     <= 1'b0;
@@ -177,15 +173,18 @@ module spt_rep
       state_q <= ST_IDLE;
     end else begin
       case (state_q)
-        ST_FILL: if (primed) state_q <= ST_RUN;
+        ST_STEP:  state_q <= ST_FILL;
+        ST_FILL:  if (primed) state_q <= ST_RUN;
         ST_DRAIN: if (corr.drained) state_q <= ST_IDLE;
-        default: ;
+        default:  ;
       endcase
       if (last_fire) state_q <= ST_DRAIN;
       if (switch_now) begin
         switched_q   <= 1'b1;
         pend_armed_q <= 1'b0;
       end
+      // The scheduler takes the channel down on a code parity error, so no further record
+      // of the slot may leave.
       if (feed_error) poison_q <= 1'b1;
     end
   end
@@ -200,89 +199,96 @@ module spt_rep
       gen_old_q          <= slot.ctx.gen;
       pend_cfg_q         <= slot.pend_cfg;
       pend_gen_q         <= slot.pend_gen;
+      upd_valid_q        <= slot.upd_valid;
+      upd_code_rate_q    <= slot.upd_code_rate;
+      upd_carrier_rate_q <= slot.upd_carrier_rate;
+      upd_step_q         <= slot.upd_valid ? slot.upd_code_step : '0;
       meas_hit_q         <= slot.meas_hit;
       meas_offset_q      <= slot.meas_offset;
     end
   end
 
-  // apply the code step at load: t = frac + s, d = floor(t / 2^32)
-  assign step          = slot.upd_valid ? slot.upd_code_step : '0;
-  assign step_frac_sum = {1'b0, slot.ctx.nco.code_frac} + {1'b0, step[31:0]};
-  assign step_delta    = {step[STEP_W-1], step[STEP_W-1:32]};
+  // apply the code step after load, t = frac + s and d = floor(t / 2^32)
+  assign step_frac_sum = {1'b0, nco_q.code_frac} + {1'b0, upd_step_q[31:0]};
+  assign step_delta = {upd_step_q[STEP_W-1], upd_step_q[STEP_W-1:32]};
 
-  assign chip_below    = wrap_index(slot.ctx.nco.code_chip, step_delta - 1'b1, slot.ctx.cfg.code_len);
-  assign chip_at       = wrap_index(slot.ctx.nco.code_chip, step_delta, slot.ctx.cfg.code_len);
-  assign chip_above    = wrap_index(slot.ctx.nco.code_chip, step_delta + 1'b1, slot.ctx.cfg.code_len);
-  assign sense_at      = wrap_sense(slot.ctx.nco.code_chip, step_delta, slot.ctx.cfg.code_len);
-  assign sense_above   = wrap_sense(slot.ctx.nco.code_chip, step_delta + 1'b1, slot.ctx.cfg.code_len);
-  assign epoch_at      = wrap_index(slot.ctx.nco.epoch_chip, step_delta, slot.ctx.cfg.epoch_len);
-  assign epoch_above   = wrap_index(slot.ctx.nco.epoch_chip, step_delta + 1'b1, slot.ctx.cfg.epoch_len);
+  assign chip_below = wrap_index(nco_q.code_chip, step_delta - 1'b1, cfg_old_q.code_len);
+  assign chip_at = wrap_index(nco_q.code_chip, step_delta, cfg_old_q.code_len);
+  assign chip_above = wrap_index(nco_q.code_chip, step_delta + 1'b1, cfg_old_q.code_len);
+  assign sense_at = wrap_sense(nco_q.code_chip, step_delta, cfg_old_q.code_len);
+  assign sense_above = wrap_sense(nco_q.code_chip, step_delta + 1'b1, cfg_old_q.code_len);
+  assign epoch_at = wrap_index(nco_q.epoch_chip, step_delta, cfg_old_q.epoch_len);
+  assign epoch_above = wrap_index(nco_q.epoch_chip, step_delta + 1'b1, cfg_old_q.epoch_len);
 
-  assign chip_new      = step_frac_sum[32] ? chip_above : chip_at;
+  assign chip_new = step_frac_sum[32] ? chip_above : chip_at;
   assign {chip_over, chip_under} = step_frac_sum[32] ? sense_above : sense_at;
-  assign chip_back     = step_frac_sum[32] ? chip_at : chip_below;
-  assign epoch_new     = step_frac_sum[32] ? epoch_above : epoch_at;
+  assign chip_back = step_frac_sum[32] ? chip_at : chip_below;
+  assign epoch_new = step_frac_sum[32] ? epoch_above : epoch_at;
 
   // move the secondary index by one per wrap, and once more for the feed start
   always_comb begin
     logic [SEC_LEN_W-1:0] length;
-    length     = slot.ctx.cfg.sec_len;
-    sec_plus1  = SEC_INDEX_W'(slot.ctx.nco.sec_index + 1'b1);
-    if (length == '0 || SEC_LEN_W'(slot.ctx.nco.sec_index) + 1'b1 == length) sec_plus1 = '0;
-    sec_minus1 = SEC_INDEX_W'(slot.ctx.nco.sec_index - 1'b1);
+    length    = cfg_old_q.sec_len;
+    sec_plus1 = SEC_INDEX_W'(nco_q.sec_index + 1'b1);
+    if (length == '0 || SEC_LEN_W'(nco_q.sec_index) + 1'b1 == length) sec_plus1 = '0;
+    sec_minus1 = SEC_INDEX_W'(nco_q.sec_index - 1'b1);
     if (length == '0) sec_minus1 = '0;
-    else if (slot.ctx.nco.sec_index == '0) sec_minus1 = SEC_INDEX_W'(length - 1'b1);
-    sec_minus2 = SEC_INDEX_W'(sec_minus1 - 1'b1);
-    if (length == '0) sec_minus2 = '0;
-    else if (sec_minus1 == '0) sec_minus2 = SEC_INDEX_W'(length - 1'b1);
+    else if (nco_q.sec_index == '0) sec_minus1 = SEC_INDEX_W'(length - 1'b1);
+    sec_minus2 = SEC_INDEX_W'(nco_q.sec_index - 2'd2);
+    if (length <= SEC_LEN_W'(1)) sec_minus2 = '0;
+    else if (nco_q.sec_index == '0) sec_minus2 = SEC_INDEX_W'(length - 2'd2);
+    else if (nco_q.sec_index == SEC_INDEX_W'(1)) sec_minus2 = SEC_INDEX_W'(length - 1'b1);
 
     if (chip_over) sec_new = sec_plus1;
     else if (chip_under) sec_new = sec_minus1;
-    else sec_new = slot.ctx.nco.sec_index;
+    else sec_new = nco_q.sec_index;
 
     if (chip_new != '0) sec_back = sec_new;
-    else if (chip_over) sec_back = slot.ctx.nco.sec_index;
+    else if (chip_over) sec_back = nco_q.sec_index;
     else if (chip_under) sec_back = sec_minus2;
     else sec_back = sec_minus1;
   end
 
-  // advance one sample: carrier phase and cycles, code chip, epoch and integration
-  assign use_new    = switched_q || (boundary_q && pend_armed_q);
+  // advance the carrier and code NCOs by one sample
+  // A pending generation governs its epoch sample already, counters and gates alike.
+  assign use_new = switched_q || (boundary_q && pend_armed_q);
   assign switch_now = fire && boundary_q && pend_armed_q;
-  assign code_len_now  = use_new ? pend_cfg_q.code_len : cfg_old_q.code_len;
+  assign code_len_now = use_new ? pend_cfg_q.code_len : cfg_old_q.code_len;
   assign epoch_len_now = use_new ? pend_cfg_q.epoch_len : cfg_old_q.epoch_len;
-  assign integ_now     = use_new ? pend_cfg_q.integ_epochs : cfg_old_q.integ_epochs;
-  assign sec_len_now   = use_new ? pend_cfg_q.sec_len : cfg_old_q.sec_len;
-  assign gen_now    = use_new ? pend_gen_q : gen_old_q;
+  assign integ_now = use_new ? pend_cfg_q.integ_epochs : cfg_old_q.integ_epochs;
+  assign sec_len_now = use_new ? pend_cfg_q.sec_len : cfg_old_q.sec_len;
+  assign gen_now = use_new ? pend_gen_q : gen_old_q;
 
-  assign phase_sum  = {1'b0, nco_q.carrier_phase} + {1'b0, nco_q.carrier_rate};
-  assign frac_sum   = {1'b0, nco_q.code_frac} + {1'b0, nco_q.code_rate};
+  assign phase_sum = {1'b0, nco_q.carrier_phase} + {1'b0, nco_q.carrier_rate};
+  assign frac_sum = {1'b0, nco_q.code_frac} + {1'b0, nco_q.code_rate};
   assign code_carry = frac_sum[32];
-  assign chip_wrap  = ({1'b0, nco_q.code_chip} + 1'b1) == {1'b0, code_len_now};
+  assign chip_wrap = ({1'b0, nco_q.code_chip} + 1'b1) == {1'b0, code_len_now};
   assign epoch_wrap = ({1'b0, nco_q.epoch_chip} + 1'b1) == {1'b0, epoch_len_now};
   assign count_wrap = ({1'b0, nco_q.epoch_count} + 1'b1) == {1'b0, integ_now};
-  assign sec_wrap   = (sec_len_now == '0)
-                      || ((SEC_LEN_W'(nco_q.sec_index) + 1'b1) == sec_len_now);
+  assign sec_wrap = (sec_len_now == '0) || ((SEC_LEN_W'(nco_q.sec_index) + 1'b1) == sec_len_now);
   assign marker_hit = meas_hit_q && (slot.smp_offset == meas_offset_q);
-  assign pop        = fire && code_carry;
+  assign pop = fire && code_carry;
 
   always_ff @(posedge clk) begin
     if (slot.load) begin
-      nco_q            <= slot.ctx.nco;
+      nco_q      <= slot.ctx.nco;
+      boundary_q <= slot.ctx.boundary;
+      count_q    <= slot.ctx.corr_count;
+    end else if (state_q == ST_STEP) begin
       nco_q.code_frac  <= step_frac_sum[31:0];
       nco_q.code_chip  <= chip_new;
       nco_q.epoch_chip <= epoch_new;
       nco_q.sec_index  <= sec_new;
-      if (slot.upd_valid) begin
-        nco_q.code_rate    <= slot.upd_code_rate;
-        nco_q.carrier_rate <= slot.upd_carrier_rate;
+      if (upd_valid_q) begin
+        nco_q.code_rate    <= upd_code_rate_q;
+        nco_q.carrier_rate <= upd_carrier_rate_q;
       end
-      boundary_q <= slot.ctx.boundary;
-      count_q    <= slot.ctx.corr_count;
     end else if (fire) begin
       nco_q.carrier_phase <= phase_sum[31:0];
-      if (phase_sum[32] && !nco_q.carrier_rate[31]) nco_q.carrier_cycles <= nco_q.carrier_cycles + 1;
-      else if (!phase_sum[32] && nco_q.carrier_rate[31]) nco_q.carrier_cycles <= nco_q.carrier_cycles - 1;
+      if (phase_sum[32] && !nco_q.carrier_rate[31])
+        nco_q.carrier_cycles <= nco_q.carrier_cycles + 1;
+      else if (!phase_sum[32] && nco_q.carrier_rate[31])
+        nco_q.carrier_cycles <= nco_q.carrier_cycles - 1;
       nco_q.code_frac <= frac_sum[31:0];
       if (code_carry) begin
         nco_q.code_chip  <= chip_wrap ? '0 : nco_q.code_chip + 1'b1;
@@ -324,70 +330,70 @@ module spt_rep
     end
   end
 
-  // chip feed from the code RAM
+  // feed replica bits from the code RAM
   assign feed_active = (state_q == ST_FILL) || (state_q == ST_RUN);
 
   spt_rep_feed #(
-    .SECONDARY_ENABLE(SECONDARY_ENABLE)
+      .SECONDARY_ENABLE(SECONDARY_ENABLE)
   ) u_feed (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .flush        (slot.load || slot.kill),
-    .start        (slot.load),
-    .start_chip   (chip_back),
-    .start_sec    (sec_back),
-    .code_len     (slot.ctx.cfg.code_len),
-    .sec_len      (slot.ctx.cfg.sec_len),
-    .active       (feed_active),
-    .space        (la_count_q < LOOKAHEAD_W'(LOOKAHEAD)),
-    .push         (feed_push),
-    .push_bit     (feed_bit),
-    .ready        (feed_ready),
-    .error        (feed_error),
-    .code_rd      (slot.code_rd),
-    .code_rd_addr (slot.code_rd_addr),
-    .code_rd_valid(slot.code_rd_valid),
-    .code_rd_data (slot.code_rd_data),
-    .code_rd_err  (slot.code_rd_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (slot.load || slot.kill),
+      .start        (state_q == ST_STEP),
+      .start_chip   (chip_back),
+      .start_sec    (sec_back),
+      .code_len     (cfg_old_q.code_len),
+      .sec_len      (cfg_old_q.sec_len),
+      .active       (feed_active),
+      .space        (la_count_q < LOOKAHEAD_W'(LOOKAHEAD)),
+      .push         (feed_push),
+      .push_bit     (feed_bit),
+      .ready        (feed_ready),
+      .error        (feed_error),
+      .code_rd      (slot.code_rd),
+      .code_rd_addr (slot.code_rd_addr),
+      .code_rd_valid(slot.code_rd_valid),
+      .code_rd_data (slot.code_rd_data),
+      .code_rd_err  (slot.code_rd_err)
   );
 
-  // replica positions and gates
+  // place the replicas and open their gates
   spt_rep_gate #(
-    .VEVL_ENABLE(VEVL_ENABLE)
+      .VEVL_ENABLE(VEVL_ENABLE)
   ) u_gate (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (slot.load || slot.kill),
-    .boc_old    (cfg_old_q.boc),
-    .m_old      (cfg_old_q.boc_m),
-    .spacing_old(cfg_old_q.half_spacing),
-    .boc_new    (pend_cfg_q.boc),
-    .m_new      (pend_cfg_q.boc_m),
-    .spacing_new(pend_cfg_q.half_spacing),
-    .in_valid   (fire),
-    .in_new_cfg (use_new),
-    .in_frac    (nco_q.code_frac),
-    .in_window  (la_q[WINDOW-1:0]),
-    .in_sample  (slot.smp_data),
-    .in_phase   (nco_q.carrier_phase[31:32-CARRIER_INDEX_W]),
-    .in_offset  (slot.smp_offset),
-    .in_gen     (switched_q ? pend_gen_q : gen_old_q),
-    .in_dump    (boundary_q),
-    .in_marker  (marker_hit),
-    .in_last    (slot.smp_offset == LAST_OFFSET),
-    .wipe_sample(corr.wipe_sample),
-    .wipe_phase (corr.wipe_phase),
-    .beat_valid (corr.beat_valid),
-    .beat_open  (corr.beat_open),
-    .beat_negate(corr.beat_negate),
-    .beat_offset(corr.beat_offset),
-    .beat_gen   (corr.beat_gen),
-    .beat_dump  (corr.beat_dump),
-    .beat_marker(corr.beat_marker),
-    .beat_last  (corr.beat_last)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (slot.load || slot.kill),
+      .boc_old    (cfg_old_q.boc),
+      .m_old      (cfg_old_q.boc_m),
+      .spacing_old(cfg_old_q.half_spacing),
+      .boc_new    (pend_cfg_q.boc),
+      .m_new      (pend_cfg_q.boc_m),
+      .spacing_new(pend_cfg_q.half_spacing),
+      .in_valid   (fire),
+      .in_new_cfg (use_new),
+      .in_frac    (nco_q.code_frac),
+      .in_window  (la_q[WINDOW-1:0]),
+      .in_sample  (slot.smp_data),
+      .in_phase   (nco_q.carrier_phase[31:32-CARRIER_INDEX_W]),
+      .in_offset  (slot.smp_offset),
+      .in_gen     (switched_q ? pend_gen_q : gen_old_q),
+      .in_dump    (boundary_q),
+      .in_marker  (marker_hit),
+      .in_last    (slot.smp_offset == LAST_OFFSET),
+      .wipe_sample(corr.wipe_sample),
+      .wipe_phase (corr.wipe_phase),
+      .beat_valid (corr.beat_valid),
+      .beat_open  (corr.beat_open),
+      .beat_negate(corr.beat_negate),
+      .beat_offset(corr.beat_offset),
+      .beat_gen   (corr.beat_gen),
+      .beat_dump  (corr.beat_dump),
+      .beat_marker(corr.beat_marker),
+      .beat_last  (corr.beat_last)
   );
 
-  // correlator side
+  // drive the correlator
   assign corr.start         = slot.load;
   assign corr.flush         = slot.kill;
   assign corr.start_acc     = slot.ctx.acc;
@@ -408,7 +414,7 @@ module spt_rep
   assign corr.marker_cycles = marker_cycles_q;
   assign corr.marker_count  = marker_count_q;
 
-  // slot handshakes and context write-back
+  // answer the scheduler and write the context back
   assign slot.primed        = primed;
   assign slot.smp_ready     = smp_ready;
   assign slot.done          = (state_q == ST_DRAIN) && corr.drained;

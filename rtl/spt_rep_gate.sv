@@ -3,38 +3,38 @@
 module spt_rep_gate
   import spt_pkg::*;
 #(
-  parameter bit VEVL_ENABLE = 1
+    parameter bit VEVL_ENABLE = 1
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
-  input  logic                       flush,
-  input  logic                       boc_old,
-  input  logic [3:0]                 m_old,
-  input  logic [31:0]                spacing_old,
-  input  logic                       boc_new,
-  input  logic [3:0]                 m_new,
-  input  logic [31:0]                spacing_new,
-  input  logic                       in_valid,
-  input  logic                       in_new_cfg,
-  input  logic [31:0]                in_frac,
-  input  logic [2:0]                 in_window,
-  input  logic [SAMPLE_W-1:0]        in_sample,
-  input  logic [CARRIER_INDEX_W-1:0] in_phase,
-  input  logic [OFFSET_W-1:0]        in_offset,
-  input  logic [GEN_W-1:0]           in_gen,
-  input  logic                       in_dump,
-  input  logic                       in_marker,
-  input  logic                       in_last,
-  output logic [SAMPLE_W-1:0]        wipe_sample,
-  output logic [CARRIER_INDEX_W-1:0] wipe_phase,
-  output logic                       beat_valid,
-  output logic [NUM_CORR-1:0]        beat_open,
-  output logic [NUM_CORR-1:0]        beat_negate,
-  output logic [OFFSET_W-1:0]        beat_offset,
-  output logic [GEN_W-1:0]           beat_gen,
-  output logic                       beat_dump,
-  output logic                       beat_marker,
-  output logic                       beat_last
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       flush,
+    input  logic                       boc_old,
+    input  logic [                3:0] m_old,
+    input  logic [               31:0] spacing_old,
+    input  logic                       boc_new,
+    input  logic [                3:0] m_new,
+    input  logic [               31:0] spacing_new,
+    input  logic                       in_valid,
+    input  logic                       in_new_cfg,
+    input  logic [               31:0] in_frac,
+    input  logic [                2:0] in_window,
+    input  logic [       SAMPLE_W-1:0] in_sample,
+    input  logic [CARRIER_INDEX_W-1:0] in_phase,
+    input  logic [       OFFSET_W-1:0] in_offset,
+    input  logic [          GEN_W-1:0] in_gen,
+    input  logic                       in_dump,
+    input  logic                       in_marker,
+    input  logic                       in_last,
+    output logic [       SAMPLE_W-1:0] wipe_sample,
+    output logic [CARRIER_INDEX_W-1:0] wipe_phase,
+    output logic                       beat_valid,
+    output logic [       NUM_CORR-1:0] beat_open,
+    output logic [       NUM_CORR-1:0] beat_negate,
+    output logic [       OFFSET_W-1:0] beat_offset,
+    output logic [          GEN_W-1:0] beat_gen,
+    output logic                       beat_dump,
+    output logic                       beat_marker,
+    output logic                       beat_last
 );
 
   localparam int unsigned FRAC_W = 32;
@@ -51,47 +51,47 @@ module spt_rep_gate
   localparam int unsigned WIN_AHEAD = 2;
 
   typedef struct packed {
-    logic [SAMPLE_W-1:0]        sample;
-    logic [CARRIER_INDEX_W-1:0] phase;
-    logic [OFFSET_W-1:0]        offset;
-    logic [GEN_W-1:0]           gen;
-    logic                       dump;
-    logic                       marker;
-    logic                       last;
+    logic [SAMPLE_W-1:0] sample;
+    logic [CARRIER_INDEX_W-1:0]  phase;
+    logic [OFFSET_W-1:0]         offset;
+    logic [GEN_W-1:0]            gen;
+    logic                        dump;
+    logic                        marker;
+    logic                        last;
   } side_t;
 
-  // stage 1: prompt state
-  logic                    s1_valid_q;
-  logic                    s1_new_q;
-  logic [FRAC_W-1:0]       s1_frac_q;
-  logic [2:0]              s1_window_q;
-  side_t                   s1_side_q;
+  // first stage, prompt state
+  logic                 s1_valid_q;
+  logic                 s1_new_q;
+  logic  [  FRAC_W-1:0] s1_frac_q;
+  logic  [         2:0] s1_window_q;
+  side_t                s1_side_q;
 
-  // stage 2: replica fractions and chip bits
-  logic                    s2_valid_q;
-  logic [FRAC_W-1:0]       s2_frac_q   [NUM_POS];
-  logic [NUM_POS-1:0]      s2_bit_q;
-  logic                    s2_boc_q;
-  logic [M_W-1:0]          s2_m_q;
-  side_t                   s2_side_q;
+  // second stage, replica fractions and chip bits
+  logic                 s2_valid_q;
+  logic  [  FRAC_W-1:0] s2_frac_q      [NUM_POS];
+  logic  [ NUM_POS-1:0] s2_bit_q;
+  logic                 s2_boc_q;
+  logic  [     M_W-1:0] s2_m_q;
+  side_t                s2_side_q;
 
-  logic [FRAC_W-1:0]       half_spacing;
-  logic [FRAC_W-1:0]       very_offset;
-  logic [FRAC_W:0]         early_sum;
-  logic [FRAC_W:0]         late_sum;
-  logic [FRAC_W:0]         very_early_sum;
-  logic [FRAC_W:0]         very_late_sum;
-  logic [FRAC_W-1:0]       pos_frac    [NUM_POS];
-  logic [NUM_POS-1:0]      pos_bit;
-  logic                    s1_boc;
-  logic [M_W-1:0]          s1_m;
+  logic  [  FRAC_W-1:0] half_spacing;
+  logic  [  FRAC_W-1:0] very_offset;
+  logic  [    FRAC_W:0] early_sum;
+  logic  [    FRAC_W:0] late_sum;
+  logic  [    FRAC_W:0] very_early_sum;
+  logic  [    FRAC_W:0] very_late_sum;
+  logic  [  FRAC_W-1:0] pos_frac       [NUM_POS];
+  logic  [ NUM_POS-1:0] pos_bit;
+  logic                 s1_boc;
+  logic  [     M_W-1:0] s1_m;
 
-  logic [M_W-1:0]          sub_index   [NUM_POS];
-  logic [NUM_POS-1:0]      sub_first;
-  logic [NUM_POS-1:0]      sub_final;
-  logic [NUM_POS-1:0]      sub_odd;
-  logic [NUM_CORR-1:0]     open;
-  logic [NUM_CORR-1:0]     negate;
+  logic  [     M_W-1:0] sub_index      [NUM_POS];
+  logic  [ NUM_POS-1:0] sub_first;
+  logic  [ NUM_POS-1:0] sub_final;
+  logic  [ NUM_POS-1:0] sub_odd;
+  logic  [NUM_CORR-1:0] open;
+  logic  [NUM_CORR-1:0] negate;
 
   // register the prompt state of each accepted sample
   always_ff @(posedge clk) begin
@@ -101,11 +101,11 @@ module spt_rep_gate
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      s1_frac_q   <= in_frac;
+      s1_frac_q <= in_frac;
       s1_window_q <= in_window;
-      s1_new_q    <= in_new_cfg;
-      s1_side_q   <= '{
-          sample: in_sample,
+      s1_new_q <= in_new_cfg;
+      s1_side_q <= '{
+          sample : in_sample,
           phase: in_phase,
           offset: in_offset,
           gen: in_gen,
@@ -175,18 +175,18 @@ module spt_rep_gate
 
   // open the gates and apply the chip level and subcarrier
   always_comb begin
-    open                 = '0;
-    negate               = '0;
-    open[CORR_E1]        = !s2_boc_q || sub_first[POS_E];
-    open[CORR_E2]        = s2_boc_q && sub_final[POS_E];
-    open[CORR_L1]        = !s2_boc_q || sub_first[POS_L];
-    open[CORR_L2]        = s2_boc_q && sub_final[POS_L];
-    open[CORR_P]         = 1'b1;
-    negate[CORR_E1]      = s2_bit_q[POS_E];
-    negate[CORR_E2]      = s2_bit_q[POS_E];
-    negate[CORR_L1]      = s2_bit_q[POS_L];
-    negate[CORR_L2]      = s2_bit_q[POS_L];
-    negate[CORR_P]       = s2_bit_q[POS_P] ^ (s2_boc_q && sub_odd[POS_P]);
+    open            = '0;
+    negate          = '0;
+    open[CORR_E1]   = !s2_boc_q || sub_first[POS_E];
+    open[CORR_E2]   = s2_boc_q && sub_final[POS_E];
+    open[CORR_L1]   = !s2_boc_q || sub_first[POS_L];
+    open[CORR_L2]   = s2_boc_q && sub_final[POS_L];
+    open[CORR_P]    = 1'b1;
+    negate[CORR_E1] = s2_bit_q[POS_E];
+    negate[CORR_E2] = s2_bit_q[POS_E];
+    negate[CORR_L1] = s2_bit_q[POS_L];
+    negate[CORR_L2] = s2_bit_q[POS_L];
+    negate[CORR_P]  = s2_bit_q[POS_P] ^ (s2_boc_q && sub_odd[POS_P]);
     if (VEVL_ENABLE) begin
       open[CORR_VE]   = 1'b1;
       open[CORR_VL]   = 1'b1;

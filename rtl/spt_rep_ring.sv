@@ -1,42 +1,42 @@
 // Code word ring of the chip feed
 
 module spt_rep_ring #(
-  parameter int unsigned ADDR_W = 9
+    parameter int unsigned ADDR_W = 9
 ) (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              start,
-  input  logic [ADDR_W-1:0] start_addr,
-  input  logic [ADDR_W-1:0] last_addr,
-  input  logic              advance,
-  input  logic              grant,
-  input  logic              resp_valid,
-  input  logic [1:0]        resp_slot,
-  input  logic [31:0]       resp_data,
-  output logic              request,
-  output logic [ADDR_W-1:0] request_addr,
-  output logic [1:0]        request_slot,
-  output logic              current_valid,
-  output logic [31:0]       current_word,
-  output logic              filled
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              start,
+    input  logic [ADDR_W-1:0] start_addr,
+    input  logic [ADDR_W-1:0] last_addr,
+    input  logic              advance,
+    input  logic              grant,
+    input  logic              resp_valid,
+    input  logic [       1:0] resp_slot,
+    input  logic [      31:0] resp_data,
+    output logic              request,
+    output logic [ADDR_W-1:0] request_addr,
+    output logic [       1:0] request_slot,
+    output logic              current_valid,
+    output logic [      31:0] current_word,
+    output logic              filled
 );
 
   localparam int unsigned SLOTS = 3;
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned PENDING_W = 2;
 
-  logic [SLOT_W-1:0]    size_q;
+  logic [   SLOT_W-1:0] size_q;
   logic                 refetch_q;
-  logic [ADDR_W-1:0]    last_q;
-  logic [SLOT_W-1:0]    head_q;
-  logic [SLOT_W-1:0]    fill_slot_q;
-  logic [ADDR_W-1:0]    fill_addr_q;
+  logic [   ADDR_W-1:0] last_q;
+  logic [   SLOT_W-1:0] head_q;
+  logic [   SLOT_W-1:0] fill_slot_q;
+  logic [   ADDR_W-1:0] fill_addr_q;
   logic [PENDING_W-1:0] pending_q;
-  logic [SLOTS-1:0]     valid_q;
-  logic [31:0]          word_q      [SLOTS];
-  logic [SLOT_W-1:0]    arrived_q;
+  logic [    SLOTS-1:0] valid_q;
+  logic [         31:0] word_q      [SLOTS];
+  logic [   SLOT_W-1:0] arrived_q;
 
-  logic [SLOT_W-1:0]    start_size;
+  logic [   SLOT_W-1:0] start_size;
   logic                 head_resp;
 
   function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot,
@@ -51,14 +51,24 @@ module spt_rep_ring #(
   end
 
   // hand the head word to the feed, straight from the response when it lands
-  assign head_resp     = resp_valid && (resp_slot == head_q);
-  assign current_valid = valid_q[head_q] || head_resp;
-  assign current_word  = head_resp ? resp_data : word_q[head_q];
+  assign head_resp = resp_valid && (resp_slot == head_q);
+  always_comb begin
+    current_valid = valid_q[0] || head_resp;
+    current_word  = word_q[0];
+    if (head_q == 2'd1) begin
+      current_valid = valid_q[1] || head_resp;
+      current_word  = word_q[1];
+    end else if (head_q == 2'd2) begin
+      current_valid = valid_q[2] || head_resp;
+      current_word  = word_q[2];
+    end
+    if (head_resp) current_word = resp_data;
+  end
 
-  assign request       = (pending_q != '0);
-  assign request_addr  = fill_addr_q;
-  assign request_slot  = fill_slot_q;
-  assign filled        = (arrived_q == size_q);
+  assign request      = (pending_q != '0);
+  assign request_addr = fill_addr_q;
+  assign request_slot = fill_slot_q;
+  assign filled       = (arrived_q == size_q);
 
   // track head, fill pointer and slot validity
   always_ff @(posedge clk) begin
@@ -74,6 +84,8 @@ module spt_rep_ring #(
       arrived_q   <= '0;
     end else if (start) begin
       size_q      <= start_size;
+      // A code of four words or more refetches each slot it frees. The slot is needed again
+      // only after the two words ahead of it, at least 33 chips later.
       refetch_q   <= (last_addr >= ADDR_W'(SLOTS));
       last_q      <= last_addr;
       head_q      <= '0;

@@ -34,6 +34,10 @@ rtl/spt_cor.sv
 rtl/spt_engine.sv
 rtl/chk/spt_sch_chk.sv
 rtl/chk/spt_sch_bind.sv
+rtl/chk/spt_rep_chk.sv
+rtl/chk/spt_rep_bind.sv
+rtl/chk/spt_cor_chk.sv
+rtl/chk/spt_cor_bind.sv
 +incdir+dv/eng_tb
 dv/model/spt_eng_model_pkg.sv
 dv/eng_tb/eng_tb_pkg.sv

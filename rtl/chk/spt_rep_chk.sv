@@ -1,0 +1,83 @@
+// Replica unit checker
+
+module spt_rep_chk
+  import spt_pkg::*;
+#(
+    parameter int unsigned LOOKAHEAD   = 8,
+    parameter int unsigned LOOKAHEAD_W = 4
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   load,
+    input logic                   kill,
+    input logic                   primed,
+    input logic                   done,
+    input logic                   smp_valid,
+    input logic                   smp_ready,
+    input logic [   OFFSET_W-1:0] smp_offset,
+    input logic                   code_rd,
+    input logic                   code_rd_valid,
+    input logic                   idle,
+    input logic                   running,
+    input logic [LOOKAHEAD_W-1:0] la_count,
+    input logic                   switch_now,
+    input logic [CODE_CHIP_W-1:0] code_len_old,
+    input logic [CODE_CHIP_W-1:0] code_len_new,
+    input logic [  SEC_LEN_W-1:0] sec_len_old,
+    input logic [  SEC_LEN_W-1:0] sec_len_new
+);
+
+  localparam int unsigned WINDOW_NEXT = 4;
+  localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(BLOCK_SAMPLES - 1);
+
+  logic                fire;
+  logic [OFFSET_W-1:0] next_offset;
+
+  assign fire = smp_valid && smp_ready;
+
+  // follow the sample offsets of the slot
+  always_ff @(posedge clk) begin
+    if (!rst_n || load) next_offset <= '0;
+    else if (fire) next_offset <= next_offset + 1'b1;
+  end
+
+  // check the slot protocol
+  a_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> idle || done || kill);
+  a_primed_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> ##[1:16] (primed || kill));
+  a_primed_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) primed |=> !primed);
+  a_done_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire && (smp_offset == LAST_OFFSET) |-> ##[1:8] (done || kill));
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+  a_sample_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> smp_offset == next_offset);
+  a_sample_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> primed || running);
+
+  // check that samples never wait once primed
+  a_ready_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) (primed || running) |-> smp_ready);
+  a_window_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire |-> la_count >= LOOKAHEAD_W'(WINDOW_NEXT));
+  a_lookahead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) la_count <= LOOKAHEAD_W'(LOOKAHEAD));
+
+  // check that code reads come back two cycles later and only inside a slot
+  a_code_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) code_rd |-> ##2 code_rd_valid);
+  a_code_response :
+  assert property (@(posedge clk) disable iff (!rst_n) code_rd_valid |-> $past(code_rd, 2));
+  a_code_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) code_rd |-> !idle);
+
+  // check that a generation switch keeps the lengths the feed walks
+  a_switch_lengths :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    switch_now |-> (code_len_new == code_len_old) && (sec_len_new == sec_len_old));
+
+endmodule
