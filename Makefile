@@ -31,6 +31,7 @@ help:
 	@echo "make elab    synthesis lint of $(RTL_F), both builds: no latches, loops, undriven or multiply driven nets"
 	@echo "make test    every test of dv/tests/tests.list; TEST_ARGS='-j N --timeout S NAME...'"
 	@echo "make vbuild  Verilator build of the testbench $(TB_F) (top $(TB_TOP))"
+	@echo "make mutants deliberate one-line RTL faults run against their tests (dv/mutants)"
 	@echo "make synth   synthesis of the full-size build at the slow corner (synth-small: one engine)"
 	@echo "make clean   remove $(BUILD)/"
 	@echo "Builds: default, and noopt ($(PARAMS_noopt)); lint-noopt etc. run one."
@@ -77,3 +78,11 @@ synth: check-files
 	$(SYNTH) --out $(SYN_DIR)/full
 synth-small: check-files
 	$(SYNTH) --out $(SYN_DIR)/small -GNUM_ENGINES=1
+
+# Mutants: deliberate one-line faults, each applied to a copy of rtl/ and run
+# against its test (dv/mutants/README.rst). MUTANT_UNITS names the units whose
+# own tests pass.
+MUTANT_UNITS ?= smp sch rep cor engine meas reg top
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM)' --units '$(MUTANT_UNITS)' $(MUTANT_ARGS)

@@ -7,6 +7,8 @@ import subprocess
 import sys
 from pathlib import Path
 
+from run import find_line
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 SEED = "sampit-bb mutants 1"
@@ -16,7 +18,7 @@ HEADER = [
     "# Mutants: deliberate test bugs. Each row is applied only to a copy of the RTL",
     "# (build/mutants/<id>/rtl) by dv/mutants/run.py, never to rtl/ itself.",
     "# Rows are only ever added by dv/mutants/draw.py; a row leaves only when it does",
-    "# not build or its line is gone.",
+    "# not build or its line is gone, and is then listed below as left.",
 ]
 
 # Units in draw order, with the files of each
@@ -261,9 +263,26 @@ def main():
         for line in TABLE.read_text().splitlines():
             if line and not line.startswith("#") and not line.startswith("id\t"):
                 rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    left = [line for line in TABLE.read_text().splitlines() if line.startswith("# left: ")] if TABLE.exists() else []
+    next_id = 1 + max([int(r["id"][1:]) for r in rows] + [int(line.split()[2][1:]) for line in left], default=0)
+
+    # Drop the rows whose line is gone, or that did not build in the last run
+    results = ROOT / "build" / "mutants" / "results.tsv"
+    failed = {line.split("\t")[0] for line in results.read_text().splitlines()
+              if line.endswith("\tbuild error")} if results.exists() else set()
+    kept = []
+    for row in rows:
+        path = ROOT / row["file"]
+        gone = find_line(path.read_text().splitlines() if path.exists() else [], row)[0] is None
+        reason = "line gone" if gone else "build error" if row["id"] in failed else None
+        if reason:
+            left.append(f"# left: {row['id']} {row['file']}:{row['line']} {reason}")
+            print(f"draw: {row['id']} leaves the table ({reason})")
+        else:
+            kept.append(row)
+    rows = kept
     used = {(r["file"], int(r["line"])) for r in rows}
     olds = {(r["file"], r["old"]) for r in rows}
-    next_id = 1 + max((int(r["id"][1:]) for r in rows), default=0)
 
     # Shuffle every candidate once with the fixed seed
     found = candidates()
@@ -306,7 +325,7 @@ def main():
         print("\t".join(row[c] for c in COLUMNS))
     if opt.dry_run:
         return
-    lines = HEADER + ["\t".join(COLUMNS)] + ["\t".join(r[c] for c in COLUMNS) for r in rows + added]
+    lines = HEADER + left + ["\t".join(COLUMNS)] + ["\t".join(r[c] for c in COLUMNS) for r in rows + added]
     TABLE.write_text("\n".join(lines) + "\n")
     print(f"draw: {len(added)} row(s) added to {TABLE.relative_to(ROOT)}, {len(rows) + len(added)} in all")
 
