@@ -794,7 +794,7 @@ Errors
      - Block
      - Status and interrupt
    * - PARITY on a state-RAM or code-RAM read for a running channel
-     - Goes idle. No dump is emitted for the corrupted integration.
+     - Goes idle. No dump is emitted for the corrupted integration. The replica reads code words ahead of use, so the stop can come up to 64 chips before the bad word is first needed, and a marker in that stretch may or may not be emitted.
      - Other channels continue unchanged.
      - STATUS cause PARITY, CHAN_EVENT, IRQ PARITY.
    * - OVERRUN (next block complete while an engine is busy)
