@@ -481,6 +481,21 @@ Recovery
    (cause CONFIG), checked as ``M STEP (512 - k) >= 2^16 (256 - k)`` and
    ``(COUNT - 1) STEP < 3 * 2^16``.
 
+Details of the rules above
+   The last ``RAMP_HOLD`` dumps of the kappa ramp include the current one.
+   The watchdog counter saturates at 255 and keeps counting through a sweep,
+   and it is not cleared by a recovery, so ``WD_THR`` and ``REC1.WAIT`` must
+   leave room for it to drain after a return. A sweep that fails starts again
+   from the first offset, returning there in two half steps with the dump after
+   each skipped. The energy of an offset is the sum of ``pe`` over its
+   ``DWELL`` dumps, and a ``DWELL`` of 0 counts as 1. The rule on recoveries
+   without lock is applied at the end of each recovery, so a ``MAX_FAIL`` of 1
+   idles the channel at its first return without lock. The status of the dump
+   that idles a channel carries ``recovery`` set after failed sweeps and clear
+   after the recoveries rule. Kappa keeps its value from a session event until
+   the session's first dump. The cycle-slip bit is not cleared by a session
+   event.
+
 Record release
    A measurement record of a sine-BOC channel is held in the loop processor
    until ``MON1.WINDOW`` dumps of the channel whose epoch sample is after the
@@ -488,7 +503,9 @@ Record release
    if code lock was reported after every one of those dumps, and its side-peak
    flag is set if any of them set it. C/N0 and the other flags are those of
    the marker. A second marker of the channel, or a session event, releases a
-   held record at once with the side-peak flag set. The measurement period
+   held record at once with the side-peak flag set and the code-lock flag of
+   the window dumps seen so far. A ``WINDOW`` of 0 releases the record at once
+   with the flags of the channel's last dump. The measurement period
    must therefore exceed ``WINDOW`` integrations for records to carry a full
    evaluation.
 
