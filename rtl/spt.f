@@ -36,6 +36,13 @@ rtl/spt_lp_cfg.sv
 rtl/spt_lp_cordic.sv
 rtl/spt_lp_div.sv
 rtl/spt_lp_filt.sv
+rtl/spt_lp_square.sv
+rtl/spt_lp_vec.sv
+rtl/spt_lp_pcf.sv
+rtl/spt_lp_hold.sv
+rtl/spt_mon_pcf.sv
+rtl/spt_mon_rec.sv
+rtl/spt_mon_floor.sv
 rtl/spt_mon.sv
 rtl/spt_lp.sv
 rtl/spt_meas.sv

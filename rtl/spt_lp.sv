@@ -24,19 +24,12 @@ module spt_lp
   // Pipeline timing
   localparam int unsigned RECORD_INTERVAL = 16;
   localparam int unsigned GAP_W = $clog2(RECORD_INTERVAL);
-  localparam int unsigned SLOTS = 4;
+  localparam int unsigned SLOTS = 8;
   localparam int unsigned TAG_W = $clog2(SLOTS);
-  localparam int unsigned FILTER_STAGE = 17;
-  localparam int unsigned FILTER_LATENCY = 17;
+  localparam int unsigned FILTER_STAGE = 18;
+  localparam int unsigned FILTER_LATENCY = 18;
   localparam int unsigned RETIRE_STAGE = FILTER_STAGE + FILTER_LATENCY;
   localparam int unsigned POST_STAGES = RETIRE_STAGE + 1;
-
-  // CORDIC passes of a dump, VE and VL only when built
-  localparam int unsigned VEC_W = 3;
-  localparam logic [VEC_W-1:0] VEC_E1 = 3'd0;
-  localparam logic [VEC_W-1:0] VEC_L1 = 3'd1;
-  localparam logic [VEC_W-1:0] VEC_P = 3'd2;
-  localparam int unsigned PASSES = VEVL_ENABLE ? 5 : 3;
 
   // Record fields kept from acceptance to retirement
   typedef struct packed {
@@ -62,6 +55,28 @@ module spt_lp
     logic [POWER_W-1:0] power_ref;
   } held_dump_t;
 
+  // Front-end results of a dump for the monitor
+  typedef struct packed {
+    logic [MAG_W-1:0]          mag;
+    logic signed [ANGLE_W-1:0] theta;
+    logic [MAG_W-1:0]          energy_early;
+    logic [MAG_W-1:0]          energy_late;
+    logic [MAG_W-1:0]          side;
+  } front_t;
+
+  // Monitor answer of a record
+  typedef struct packed {
+    logic                     code_lock;
+    logic                     carrier_lock;
+    logic [15:0]              cn0;
+    logic                     sat;
+    logic                     side_peak;
+    logic                     slip;
+    logic                     recovery;
+    logic signed [STEP_W-1:0] step;
+    logic                     failed;
+    logic [7:0]               kappa;
+  } answer_t;
 
 
   // Engine heads
@@ -79,21 +94,25 @@ module spt_lp
   logic        [NUM_CHANNELS-1:0] started_q;
   logic        [     INDEX_W-1:0] sess_index;
 
-  // Input stage and CORDIC feed
+  // Input stage and PCF vectors
   logic                           in_valid_q;
   held_rec_t                      in_rec_q;
   held_dump_t                     in_dump_q;
-  cacc_t                          in_acc_q            [      PASSES];
-  cacc_t                          feed_acc_q          [      PASSES];
-  logic                           feeding_q;
-  logic        [       VEC_W-1:0] feed_q;
-  logic        [       TAG_W-1:0] in_tag_q;
+  acc_set_t                       in_acc_q;
   logic        [     INDEX_W-1:0] in_index;
   logic                           in_current;
   logic                           in_drop;
   logic                           in_issue;
   logic                           issue_open;
-  logic                           feed_last;
+  logic                           front_boc;
+  logic        [             7:0] front_pull;
+  logic        [             7:0] front_kappa;
+  logic                           vec_busy;
+  logic                           vec_valid;
+  logic        [       TAG_W-1:0] vec_tag;
+  logic        [      PASS_W-1:0] vec_pass;
+  logic signed [       ACC_W-1:0] vec_re;
+  logic signed [       ACC_W-1:0] vec_im;
 
   // Issue and entry pacing
   logic        [       GAP_W-1:0] issue_gap_q;
@@ -104,7 +123,6 @@ module spt_lp
   // Configuration fetch
   logic                           fetch_valid_q;
   logic        [       TAG_W-1:0] fetch_tag_q;
-  logic                           fetch_marker_q;
   logic                           fetch_done;
   logic                           fetch_busy;
   logic                           base_valid;
@@ -116,11 +134,14 @@ module spt_lp
   logic                           wide_valid;
   logic        [COEF_INDEX_W-1:0] wide_index;
   coef_t                          wide_data;
+  logic                           ext_valid;
+  logic        [ EXT_INDEX_W-1:0] ext_index;
+  logic        [            31:0] ext_data;
 
-  // Wait for the prompt vector, then enter the fixed pipeline
-  logic                           wait_valid_q;
-  logic        [       TAG_W-1:0] wait_tag_q;
-  logic                           wait_marker_q;
+  // Enter the fixed pipeline in issue order
+  logic        [       SLOTS-1:0] slot_fetched_q;
+  logic        [       TAG_W-1:0] enter_tag_q;
+  logic                           enter_marker;
   logic                           entry;
 
   // Per-record slots
@@ -130,28 +151,29 @@ module spt_lp
   lp_cfg_t                        slot_cfg_q          [       SLOTS];
   coef_t                          slot_track_q        [       SLOTS] [NUM_COEF];
   coef_t                          slot_wide_q         [       SLOTS] [NUM_COEF];
-  logic        [       SLOTS-1:0] slot_prompt_q;
+  logic        [       SLOTS-1:0] slot_ready_q;
   logic        [       SLOTS-1:0] slot_live_q;
   logic        [       SLOTS-1:0] slot_killed_q;
-  logic        [       MAG_W-1:0] slot_mag_q          [       SLOTS];
-  logic signed [     ANGLE_W-1:0] slot_theta_q        [       SLOTS];
+  logic        [       SLOTS-1:0] slot_front_boc_q;
+  logic        [             7:0] slot_front_kappa_q  [       SLOTS];
+  front_t                         slot_front_q        [       SLOTS];
   logic signed [     ANGLE_W-1:0] slot_error_q        [       SLOTS];
   logic signed [            15:0] slot_disc_q         [       SLOTS];
-  logic                           slot_code_lock_q    [       SLOTS];
-  logic                           slot_carrier_lock_q [       SLOTS];
-  logic        [            15:0] slot_cn0_q          [       SLOTS];
-  logic                           slot_sat_q          [       SLOTS];
+  answer_t                        slot_answer_q       [       SLOTS];
+  logic        [       SLOTS-1:0] slot_hold_q;
 
-  // CORDIC and divider
-  logic                           cordic_in_valid;
-  logic        [ VEC_W+TAG_W-1:0] cordic_in_id;
+  // CORDIC, PCF combinations and divider
   logic                           cordic_out_valid;
-  logic        [ VEC_W+TAG_W-1:0] cordic_out_id;
+  logic        [PASS_W+TAG_W-1:0] cordic_out_id;
   logic        [       MAG_W-1:0] cordic_out_mag;
   logic signed [     ANGLE_W-1:0] cordic_out_angle;
   logic        [       TAG_W-1:0] cordic_out_tag;
-  logic        [       VEC_W-1:0] cordic_out_vec;
-  logic        [       MAG_W-1:0] early_q;
+  logic        [      PASS_W-1:0] cordic_out_pass;
+  logic                           pcf_valid;
+  logic        [       TAG_W-1:0] pcf_tag;
+  front_t                         pcf_front;
+  logic        [       MAG_W-1:0] pcf_early;
+  logic        [       MAG_W-1:0] pcf_late;
   logic                           div_out_valid;
   logic        [       TAG_W-1:0] div_out_tag;
   logic signed [            15:0] div_out_disc;
@@ -163,6 +185,7 @@ module spt_lp
   logic        [       TAG_W-1:0] request_tag;
   logic signed [     ANGLE_W-1:0] request_error;
   logic        [       TAG_W-1:0] filter_tag;
+  logic                           filter_hold;
   coef_t                          filter_coef         [    NUM_COEF];
   logic                           filter_out_valid;
   logic signed [            31:0] filter_carrier_rate;
@@ -177,13 +200,16 @@ module spt_lp
   held_rec_t                      retire_rec;
   logic        [     INDEX_W-1:0] retire_index;
   logic                           retire_killed;
+  logic                           retire_boc;
+  logic                           retire_pilot;
+  logic        [             7:0] retire_window;
+  answer_t                        retire_answer;
   logic        [            15:0] retire_flags;
+  meas_rec_t                      retire_meas;
   logic                           upd_valid_q         [ NUM_ENGINES];
   nco_upd_t                       upd_q;
   logic                           stat_valid_q;
   lp_status_t                     stat_q;
-  logic                           rec_valid_q;
-  meas_rec_t                      rec_q;
 
   spt_mon_if #(
       .TAG_W(TAG_W)
@@ -194,7 +220,9 @@ module spt_lp
 
   // Records of one channel may follow each other at the record interval, because every
   // record passes the same fixed stages and each read-modify-write of channel state in
-  // the monitor and the filters is shorter than the interval.
+  // the monitor and the filters is shorter than the interval. The kappa of a sine-BOC dump
+  // is the exception: it is read at issue and written about 70 cycles later, which the
+  // two blocks between dumps of one channel cover (a checker assertion watches it).
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_head
     assign head_valid[e] = dump[e].valid;
     assign head_rec[e]   = dump[e].rec;
@@ -228,22 +256,15 @@ module spt_lp
   assign in_drop = in_valid_q && !in_current;
   assign in_issue = in_valid_q && in_current && (!fetch_valid_q || fetch_done) && issue_open
                  && (inflight_q < (TAG_W + 1)'(SLOTS));
-  assign feed_last = feeding_q && (feed_q == VEC_W'(PASSES - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_valid_q <= 1'b0;
-      feeding_q  <= 1'b0;
     end else begin
       if (take) begin
         in_valid_q <= 1'b1;
       end else if (in_drop || in_issue) begin
         in_valid_q <= 1'b0;
-      end
-      if (in_issue && (in_rec_q.kind == REC_DUMP)) begin
-        feeding_q <= 1'b1;
-      end else if (feed_last) begin
-        feeding_q <= 1'b0;
       end
     end
   end
@@ -266,30 +287,31 @@ module spt_lp
           corr_count: taken.corr_count
       };
       in_dump_q <= '{sat: |taken.sat, nsamp: taken.nsamp, power_ref: taken.power_ref};
-      in_acc_q[0] <= taken.acc[CORR_E1];
-      in_acc_q[1] <= taken.acc[CORR_L1];
-      in_acc_q[2] <= taken.acc[CORR_P];
-      // VE and VL go through the CORDIC unused, ready for the side-peak watchdog
-      if (VEVL_ENABLE) begin
-        in_acc_q[PASSES-2] <= taken.acc[CORR_VE];
-        in_acc_q[PASSES-1] <= taken.acc[CORR_VL];
-      end
+      in_acc_q <= taken.acc;
     end
   end
 
-  // Free the input stage at issue and feed the CORDIC from a copy
-  always_ff @(posedge clk) begin
-    if (in_issue) begin
-      in_tag_q   <= next_tag_q;
-      feed_q     <= '0;
-      feed_acc_q <= in_acc_q;
-    end else if (feeding_q) begin
-      feed_q <= feed_q + 1'b1;
-      for (int v = 0; v < PASSES - 1; v++) begin
-        feed_acc_q[v] <= feed_acc_q[v+1];
-      end
-    end
-  end
+  // A dump uses the kappa left by the one before, the pull-in kappa on the first of a session
+  assign mon_bus.front_channel = in_rec_q.channel;
+  assign front_kappa = started_q[in_index] ? mon_bus.front_kappa : front_pull;
+
+  spt_lp_vec #(
+      .VEVL_ENABLE(VEVL_ENABLE),
+      .TAG_W      (TAG_W)
+  ) u_vec (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (in_issue && (in_rec_q.kind == REC_DUMP)),
+      .start_tag  (next_tag_q),
+      .start_acc  (in_acc_q),
+      .start_kappa(front_boc ? front_kappa : '0),
+      .busy       (vec_busy),
+      .out_valid  (vec_valid),
+      .out_tag    (vec_tag),
+      .out_pass   (vec_pass),
+      .out_re     (vec_re),
+      .out_im     (vec_im)
+  );
 
   // Pace issues and entries, count slots in use
   always_ff @(posedge clk) begin
@@ -377,6 +399,8 @@ module spt_lp
       .rd_channel (in_rec_q.channel),
       .rd_bank    (in_rec_q.gen[0]),
       .rd_busy    (fetch_busy),
+      .front_boc  (front_boc),
+      .front_pull (front_pull),
       .base_valid (base_valid),
       .base_index (base_index),
       .base_data  (base_data),
@@ -385,63 +409,66 @@ module spt_lp
       .track_data (track_data),
       .wide_valid (wide_valid),
       .wide_index (wide_index),
-      .wide_data  (wide_data)
+      .wide_data  (wide_data),
+      .ext_valid  (ext_valid),
+      .ext_index  (ext_index),
+      .ext_data   (ext_data)
   );
 
-  // Track the fetch, then wait for the prompt vector and the entry spacing
-  assign fetch_done = fetch_valid_q && !fetch_busy && !wait_valid_q;
-  assign entry = wait_valid_q && (wait_marker_q || slot_prompt_q[wait_tag_q])
+  // Track the fetch, then enter records in issue order once fetched and, for dumps, measured
+  assign fetch_done = fetch_valid_q && !fetch_busy;
+  assign enter_marker = slot_rec_q[enter_tag_q].kind == REC_MARKER;
+  assign entry = slot_fetched_q[enter_tag_q] && (enter_marker || slot_ready_q[enter_tag_q])
               && (entry_gap_q == GAP_W'(RECORD_INTERVAL - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_valid_q <= 1'b0;
-      wait_valid_q  <= 1'b0;
+      fetch_valid_q  <= 1'b0;
+      slot_fetched_q <= '0;
+      enter_tag_q    <= '0;
     end else begin
       if (in_issue) begin
         fetch_valid_q <= 1'b1;
       end else if (fetch_done) begin
         fetch_valid_q <= 1'b0;
       end
+      if (in_issue) begin
+        slot_fetched_q[next_tag_q] <= 1'b0;
+      end
       if (fetch_done) begin
-        wait_valid_q <= 1'b1;
-      end else if (entry) begin
-        wait_valid_q <= 1'b0;
+        slot_fetched_q[fetch_tag_q] <= 1'b1;
+      end
+      if (entry) begin
+        slot_fetched_q[enter_tag_q] <= 1'b0;
+        enter_tag_q                 <= enter_tag_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_issue) begin
-      fetch_tag_q    <= next_tag_q;
-      fetch_marker_q <= in_rec_q.kind == REC_MARKER;
-    end
-    if (fetch_done) begin
-      wait_tag_q    <= fetch_tag_q;
-      wait_marker_q <= fetch_marker_q;
+      fetch_tag_q <= next_tag_q;
     end
   end
 
   // Fill the slot of the record being fetched
   always_ff @(posedge clk) begin
     if (in_issue) begin
-      slot_rec_q[next_tag_q]   <= in_rec_q;
-      slot_dump_q[next_tag_q]  <= in_dump_q;
-      slot_first_q[next_tag_q] <= !started_q[in_index];
+      slot_rec_q[next_tag_q]         <= in_rec_q;
+      slot_dump_q[next_tag_q]        <= in_dump_q;
+      slot_first_q[next_tag_q]       <= !started_q[in_index];
+      slot_front_boc_q[next_tag_q]   <= front_boc;
+      slot_front_kappa_q[next_tag_q] <= front_kappa;
     end
-    if (base_valid) begin
-      case (base_index)
-        BASE_MODE:    slot_cfg_q[fetch_tag_q].pilot <= base_data[MODE_PILOT_BIT];
-        BASE_NOMINAL: slot_cfg_q[fetch_tag_q].code_nominal <= base_data;
-        BASE_AID:     slot_cfg_q[fetch_tag_q].aid_scale <= base_data[15:0];
-        BASE_MON0: begin
-          slot_cfg_q[fetch_tag_q].sig_thr   <= base_data[7:0];
-          slot_cfg_q[fetch_tag_q].avg_shift <= base_data[11:8];
-          slot_cfg_q[fetch_tag_q].lock_on   <= base_data[23:16];
-          slot_cfg_q[fetch_tag_q].lock_off  <= base_data[31:24];
-        end
-        default:      slot_cfg_q[fetch_tag_q].pli_thr <= base_data[15:0];
-      endcase
+    if (base_valid || ext_valid) begin
+      slot_cfg_q[fetch_tag_q] <= take_ext(
+          take_base(
+              slot_cfg_q[fetch_tag_q], base_valid, base_index, base_data
+          ),
+          ext_valid,
+          ext_index,
+          ext_data
+      );
     end
     if (track_valid) begin
       slot_track_q[fetch_tag_q][track_index] <= track_data;
@@ -451,65 +478,79 @@ module spt_lp
     end
   end
 
-  // Feed E1, L1 and P (then VE and VL) to the CORDIC, one a cycle
-  assign cordic_in_valid = feeding_q;
-  assign cordic_in_id    = {in_tag_q, feed_q};
-
+  // Magnitudes and angles of the PCF vectors, one a cycle
   spt_lp_cordic #(
-      .ID_W(VEC_W + TAG_W)
+      .ID_W(PASS_W + TAG_W)
   ) u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (cordic_in_valid),
-      .in_id    (cordic_in_id),
-      .in_re    (feed_acc_q[0].re),
-      .in_im    (feed_acc_q[0].im),
+      .in_valid (vec_valid),
+      .in_id    ({vec_tag, vec_pass}),
+      .in_re    (vec_re),
+      .in_im    (vec_im),
       .out_valid(cordic_out_valid),
       .out_id   (cordic_out_id),
       .out_mag  (cordic_out_mag),
       .out_angle(cordic_out_angle)
   );
 
-  assign {cordic_out_tag, cordic_out_vec} = cordic_out_id;
+  assign {cordic_out_tag, cordic_out_pass} = cordic_out_id;
 
-  always_ff @(posedge clk) begin
-    if (cordic_out_valid && (cordic_out_vec == VEC_E1)) begin
-      early_q <= cordic_out_mag;
-    end
-  end
+  spt_lp_pcf #(
+      .VEVL_ENABLE(VEVL_ENABLE),
+      .TAG_W      (TAG_W)
+  ) u_pcf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cordic_valid    (cordic_out_valid),
+      .cordic_tag      (cordic_out_tag),
+      .cordic_pass     (cordic_out_pass),
+      .cordic_mag      (cordic_out_mag),
+      .cordic_angle    (cordic_out_angle),
+      .cordic_kappa    (slot_front_kappa_q[cordic_out_tag]),
+      .cordic_boc      (slot_front_boc_q[cordic_out_tag]),
+      .out_valid       (pcf_valid),
+      .out_tag         (pcf_tag),
+      .out_prompt      (pcf_front.mag),
+      .out_theta       (pcf_front.theta),
+      .out_early       (pcf_early),
+      .out_late        (pcf_late),
+      .out_energy_early(pcf_front.energy_early),
+      .out_energy_late (pcf_front.energy_late),
+      .out_side        (pcf_front.side)
+  );
 
   spt_lp_div #(
       .ID_W(TAG_W)
   ) u_div (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (cordic_out_valid && (cordic_out_vec == VEC_L1)),
-      .in_id    (cordic_out_tag),
-      .in_early (early_q),
-      .in_late  (cordic_out_mag),
+      .in_valid (pcf_valid),
+      .in_id    (pcf_tag),
+      .in_early (pcf_early),
+      .in_late  (pcf_late),
       .out_valid(div_out_valid),
       .out_id   (div_out_tag),
       .out_disc (div_out_disc)
   );
 
-  // Collect the prompt vector, the discriminator and the monitor results
+  // Collect the front results, the discriminator and the monitor answers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_prompt_q <= '0;
+      slot_ready_q <= '0;
     end else begin
       if (in_issue) begin
-        slot_prompt_q[next_tag_q] <= 1'b0;
+        slot_ready_q[next_tag_q] <= 1'b0;
       end
-      if (cordic_out_valid && (cordic_out_vec == VEC_P)) begin
-        slot_prompt_q[cordic_out_tag] <= 1'b1;
+      if (pcf_valid) begin
+        slot_ready_q[pcf_tag] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cordic_out_valid && (cordic_out_vec == VEC_P)) begin
-      slot_mag_q[cordic_out_tag]   <= cordic_out_mag;
-      slot_theta_q[cordic_out_tag] <= cordic_out_angle;
+    if (pcf_valid) begin
+      slot_front_q[pcf_tag] <= pcf_front;
     end
     if (div_out_valid) begin
       slot_disc_q[div_out_tag] <= div_out_disc;
@@ -518,10 +559,19 @@ module spt_lp
       slot_error_q[request_tag] <= request_error;
     end
     if (mon_bus.rsp_valid) begin
-      slot_code_lock_q[mon_bus.rsp_tag]    <= mon_bus.rsp_code_lock;
-      slot_carrier_lock_q[mon_bus.rsp_tag] <= mon_bus.rsp_carrier_lock;
-      slot_cn0_q[mon_bus.rsp_tag]          <= mon_bus.rsp_cn0;
-      slot_sat_q[mon_bus.rsp_tag]          <= mon_bus.rsp_sat;
+      slot_answer_q[mon_bus.rsp_tag] <= '{
+          code_lock: mon_bus.rsp_code_lock,
+          carrier_lock: mon_bus.rsp_carrier_lock,
+          cn0: mon_bus.rsp_cn0,
+          sat: mon_bus.rsp_sat,
+          side_peak: mon_bus.rsp_side_peak,
+          slip: mon_bus.rsp_slip,
+          recovery: mon_bus.rsp_recovery,
+          step: mon_bus.rsp_step,
+          failed: mon_bus.rsp_failed,
+          kappa: mon_bus.rsp_kappa
+      };
+      slot_hold_q[mon_bus.rsp_tag] <= mon_bus.rsp_hold;
     end
   end
 
@@ -540,8 +590,8 @@ module spt_lp
   end
 
   always_ff @(posedge clk) begin
-    post_tag_q[0]    <= wait_tag_q;
-    post_marker_q[0] <= wait_marker_q;
+    post_tag_q[0]    <= enter_tag_q;
+    post_marker_q[0] <= enter_marker;
     for (int s = 1; s < POST_STAGES; s++) begin
       post_tag_q[s]    <= post_tag_q[s-1];
       post_marker_q[s] <= post_marker_q[s-1];
@@ -550,8 +600,9 @@ module spt_lp
 
   // Phase error, then the monitor request
   assign request_tag = post_tag_q[0];
-  assign request_error = slot_cfg_q[request_tag].pilot ? slot_theta_q[request_tag] : costas_wrap(
-      slot_theta_q[request_tag]
+  assign request_error = slot_cfg_q[request_tag].pilot ? slot_front_q[request_tag].theta
+                                                      : costas_wrap(
+      slot_front_q[request_tag].theta
   );
 
   always_ff @(posedge clk) begin
@@ -563,38 +614,46 @@ module spt_lp
   end
 
   always_ff @(posedge clk) begin
-    mon_bus.req_marker      <= post_marker_q[0];
-    mon_bus.req_tag         <= request_tag;
-    mon_bus.req_channel     <= slot_rec_q[request_tag].channel;
-    mon_bus.req_first       <= slot_first_q[request_tag];
-    mon_bus.req_mag         <= slot_mag_q[request_tag];
-    mon_bus.req_phase_error <= request_error;
-    mon_bus.req_nsamp       <= slot_dump_q[request_tag].nsamp;
-    mon_bus.req_power_ref   <= slot_dump_q[request_tag].power_ref;
-    mon_bus.req_sat         <= slot_dump_q[request_tag].sat;
-    mon_bus.req_sig_thr     <= slot_cfg_q[request_tag].sig_thr;
-    mon_bus.req_avg_shift   <= slot_cfg_q[request_tag].avg_shift;
-    mon_bus.req_lock_on     <= slot_cfg_q[request_tag].lock_on;
-    mon_bus.req_lock_off    <= slot_cfg_q[request_tag].lock_off;
-    mon_bus.req_pli_thr     <= slot_cfg_q[request_tag].pli_thr;
+    mon_bus.req_marker       <= post_marker_q[0];
+    mon_bus.req_tag          <= request_tag;
+    mon_bus.req_channel      <= slot_rec_q[request_tag].channel;
+    mon_bus.req_first        <= slot_first_q[request_tag];
+    mon_bus.req_boc          <= slot_cfg_q[request_tag].boc;
+    mon_bus.req_mag          <= slot_front_q[request_tag].mag;
+    mon_bus.req_energy_early <= slot_front_q[request_tag].energy_early;
+    mon_bus.req_energy_late  <= slot_front_q[request_tag].energy_late;
+    mon_bus.req_side         <= slot_front_q[request_tag].side;
+    mon_bus.req_phase_error  <= request_error;
+    mon_bus.req_nsamp        <= slot_dump_q[request_tag].nsamp;
+    mon_bus.req_power_ref    <= slot_dump_q[request_tag].power_ref;
+    mon_bus.req_sat          <= slot_dump_q[request_tag].sat;
+    mon_bus.req_sig_thr      <= slot_cfg_q[request_tag].sig_thr;
+    mon_bus.req_avg_shift    <= slot_cfg_q[request_tag].avg_shift;
+    mon_bus.req_lock_on      <= slot_cfg_q[request_tag].lock_on;
+    mon_bus.req_lock_off     <= slot_cfg_q[request_tag].lock_off;
+    mon_bus.req_pli_thr      <= slot_cfg_q[request_tag].pli_thr;
+    mon_bus.req_slip_thr     <= slot_cfg_q[request_tag].slip_thr;
+    mon_bus.req_boc_cfg      <= slot_cfg_q[request_tag].boc_cfg;
   end
 
   spt_mon #(
       .NUM_CHANNELS(NUM_CHANNELS),
-      .TAG_W       (TAG_W)
+      .TAG_W       (TAG_W),
+      .VEVL_ENABLE (VEVL_ENABLE)
   ) u_mon (
       .clk  (clk),
       .rst_n(rst_n),
       .mon  (mon_bus)
   );
 
-  // Filters with the coefficient set that the carrier lock selects
-  assign filter_tag = post_tag_q[FILTER_STAGE];
+  // Filters with the set that carrier lock selects, the wide set in recovery
+  assign filter_tag  = post_tag_q[FILTER_STAGE];
+  assign filter_hold = slot_hold_q[filter_tag];
 
   always_comb begin
     for (int k = 0; k < NUM_COEF; k++) begin
-      filter_coef[k] = slot_carrier_lock_q[filter_tag] ? slot_track_q[filter_tag][k]
-                                                      : slot_wide_q[filter_tag][k];
+      filter_coef[k] = (slot_answer_q[filter_tag].carrier_lock && !filter_hold)
+                     ? slot_track_q[filter_tag][k] : slot_wide_q[filter_tag][k];
     end
   end
 
@@ -607,9 +666,10 @@ module spt_lp
       .in_channel      (slot_rec_q[filter_tag].channel),
       .in_first        (slot_first_q[filter_tag]),
       .in_pilot        (slot_cfg_q[filter_tag].pilot),
-      .in_theta        (slot_theta_q[filter_tag]),
+      .in_theta        (slot_front_q[filter_tag].theta),
       .in_phase_error  (slot_error_q[filter_tag]),
       .in_disc         (slot_disc_q[filter_tag]),
+      .in_hold         (filter_hold),
       .in_carrier_rate (slot_rec_q[filter_tag].carrier_rate),
       .in_coef         (filter_coef),
       .in_aid_scale    (slot_cfg_q[filter_tag].aid_scale),
@@ -629,30 +689,57 @@ module spt_lp
   assign retire_killed = slot_killed_q[retire_tag]
                       || (cfg.sess_valid && (sess_index == retire_index));
 
+  assign retire_boc = slot_cfg_q[retire_tag].boc;
+  assign retire_pilot = slot_cfg_q[retire_tag].pilot;
+  assign retire_window = slot_cfg_q[retire_tag].boc_cfg.window;
+  assign retire_answer = slot_answer_q[retire_tag];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
         upd_valid_q[e] <= 1'b0;
       end
       stat_valid_q <= 1'b0;
-      rec_valid_q  <= 1'b0;
     end else begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
         upd_valid_q[e] <= retire_dump && !retire_killed
                        && (retire_rec.channel[CHANNEL_W-1:SLOT_W] == ENGINE_W'(e));
       end
       stat_valid_q <= retire_dump && !retire_killed;
-      rec_valid_q  <= retire_marker && !retire_killed;
     end
   end
 
+  // Record flags as the marker found them, kappa and the sine-BOC flags only for sine-BOC
   always_comb begin
     retire_flags                    = '0;
-    retire_flags[FLAG_CODE_LOCK]    = slot_code_lock_q[retire_tag];
-    retire_flags[FLAG_CARRIER_LOCK] = slot_carrier_lock_q[retire_tag];
-    retire_flags[FLAG_SATURATION]   = slot_sat_q[retire_tag];
-    retire_flags[FLAG_PILOT]        = slot_cfg_q[retire_tag].pilot;
+    retire_flags[FLAG_CODE_LOCK]    = retire_answer.code_lock;
+    retire_flags[FLAG_CARRIER_LOCK] = retire_answer.carrier_lock;
+    retire_flags[FLAG_CYCLE_SLIP]   = retire_answer.slip;
+    retire_flags[FLAG_SATURATION]   = retire_answer.sat;
+    retire_flags[FLAG_PILOT]        = retire_pilot;
+    if (retire_boc) begin
+      retire_flags[FLAG_SIDE_PEAK] = retire_answer.side_peak;
+      retire_flags[FLAG_RECOVERY]  = retire_answer.recovery;
+      retire_flags[15:8]           = retire_answer.kappa;
+    end
   end
+
+  assign retire_meas = '{
+          channel: retire_rec.channel,
+          session: retire_rec.session,
+          gen: retire_rec.gen,
+          sample : retire_rec.sample,
+          code_chip: retire_rec.code_chip,
+          code_frac: retire_rec.code_frac,
+          sec_index: retire_rec.sec_index,
+          carrier_phase: retire_rec.carrier_phase,
+          carrier_cycles: retire_rec.carrier_cycles,
+          carrier_rate: retire_rec.carrier_rate,
+          code_rate: retire_rec.code_rate,
+          corr_count: retire_rec.corr_count,
+          cn0: retire_answer.cn0,
+          flags: retire_flags
+      };
 
   always_ff @(posedge clk) begin
     upd_q <= '{
@@ -661,36 +748,40 @@ module spt_lp
         apply_block: retire_rec.sample[SAMPLE_TAG_W-1:OFFSET_W] + BLOCK_TAG_W'(2),
         code_rate: filter_code_rate,
         carrier_rate: filter_carrier_rate,
-        code_step: '0
+        code_step: retire_answer.step
     };
     stat_q <= '{
         channel: retire_rec.channel,
         session: retire_rec.session,
         gen: retire_rec.gen,
-        code_lock: slot_code_lock_q[retire_tag],
-        carrier_lock: slot_carrier_lock_q[retire_tag],
-        side_peak: 1'b0,
-        recovery: 1'b0,
-        failed: 1'b0,
-        cn0: slot_cn0_q[retire_tag]
-    };
-    rec_q <= '{
-        channel: retire_rec.channel,
-        session: retire_rec.session,
-        gen: retire_rec.gen,
-        sample : retire_rec.sample,
-        code_chip: retire_rec.code_chip,
-        code_frac: retire_rec.code_frac,
-        sec_index: retire_rec.sec_index,
-        carrier_phase: retire_rec.carrier_phase,
-        carrier_cycles: retire_rec.carrier_cycles,
-        carrier_rate: retire_rec.carrier_rate,
-        code_rate: retire_rec.code_rate,
-        corr_count: retire_rec.corr_count,
-        cn0: slot_cn0_q[retire_tag],
-        flags: retire_flags
+        code_lock: retire_answer.code_lock,
+        carrier_lock: retire_answer.carrier_lock,
+        side_peak: retire_answer.side_peak,
+        recovery: retire_answer.recovery,
+        failed: retire_answer.failed,
+        cn0: retire_answer.cn0
     };
   end
+
+  // Hold sine-BOC records for the dumps behind them, and send every record
+  spt_lp_hold #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_hold (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .marker_valid  (retire_marker && !retire_killed),
+      .marker_rec    (retire_meas),
+      .marker_boc    (retire_boc),
+      .marker_window (retire_window),
+      .dump_valid    (retire_dump && !retire_killed && retire_boc),
+      .dump_channel  (retire_rec.channel),
+      .dump_lock     (retire_answer.code_lock),
+      .dump_side_peak(retire_answer.side_peak),
+      .sess_valid    (cfg.sess_valid),
+      .sess_channel  (cfg.sess_channel),
+      .out_valid     (rec.valid),
+      .out_rec       (rec.rec)
+  );
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_upd
     assign upd[e].valid = upd_valid_q[e];
@@ -702,7 +793,5 @@ module spt_lp
 
   assign stat.valid      = stat_valid_q;
   assign stat.status     = stat_q;
-  assign rec.valid       = rec_valid_q;
-  assign rec.rec         = rec_q;
 
 endmodule

@@ -1,4 +1,4 @@
-// Configuration store of the loop processor, three RAMs read in parallel
+// Configuration store of the loop processor, four RAMs read in parallel
 
 module spt_lp_fetch
   import spt_pkg::*;
@@ -22,6 +22,10 @@ module spt_lp_fetch
     input  logic                 rd_bank,
     output logic                 rd_busy,
 
+    // Mode and pull-in kappa of the channel and bank being read, at rd_start
+    output logic       front_boc,
+    output logic [7:0] front_pull,
+
     output logic                     base_valid,
     output logic  [BASE_INDEX_W-1:0] base_index,
     output logic  [            31:0] base_data,
@@ -30,7 +34,10 @@ module spt_lp_fetch
     output coef_t                    track_data,
     output logic                     wide_valid,
     output logic  [COEF_INDEX_W-1:0] wide_index,
-    output coef_t                    wide_data
+    output coef_t                    wide_data,
+    output logic                     ext_valid,
+    output logic  [ EXT_INDEX_W-1:0] ext_index,
+    output logic  [            31:0] ext_data
 );
 
   localparam int unsigned WORD_MODE = CH_MODE / 4;
@@ -40,10 +47,22 @@ module spt_lp_fetch
   localparam int unsigned WORD_MON1 = CH_MON1 / 4;
   localparam int unsigned WORD_TRACK = CH_COEF_TRACK / 4;
   localparam int unsigned WORD_WIDE = CH_COEF_WIDE / 4;
+  localparam int unsigned WORD_KAPPA = CH_KAPPA / 4;
+  localparam int unsigned WORD_MON2 = CFG_WORDS + MON_MON2 / 4;
+  localparam int unsigned WORD_REC0 = CFG_WORDS + MON_REC0 / 4;
+  localparam int unsigned WORD_REC1 = CFG_WORDS + MON_REC1 / 4;
+  localparam int unsigned BANKS = 2 * NUM_CHANNELS;
+  localparam int unsigned BANK_W = $clog2(BANKS);
 
   logic                           base_wr_q;
   logic                           track_wr_q;
   logic                           wide_wr_q;
+  logic                           ext_wr_q;
+  logic                           mode_wr_q;
+  logic                           kappa_wr_q;
+  logic        [ EXT_INDEX_W-1:0] ext_index_q;
+  logic        [       BANKS-1:0] boc_q;
+  logic        [             7:0] pull_q       [BANKS];
   logic        [   CHANNEL_W-1:0] channel_q;
   logic                           bank_q;
   logic        [BASE_INDEX_W-1:0] base_index_q;
@@ -52,6 +71,7 @@ module spt_lp_fetch
   logic                           base_busy;
   logic                           track_busy;
   logic                           wide_busy;
+  logic                           ext_busy;
   int unsigned                    word;
 
   assign word = int'(cfg_word);
@@ -62,11 +82,17 @@ module spt_lp_fetch
       base_wr_q  <= 1'b0;
       track_wr_q <= 1'b0;
       wide_wr_q  <= 1'b0;
+      ext_wr_q   <= 1'b0;
+      mode_wr_q  <= 1'b0;
+      kappa_wr_q <= 1'b0;
     end else begin
       base_wr_q  <= cfg_valid
                  && (word inside {WORD_MODE, WORD_NOMINAL, WORD_AID, WORD_MON0, WORD_MON1});
       track_wr_q <= cfg_valid && (word >= WORD_TRACK) && (word < WORD_TRACK + NUM_COEF);
       wide_wr_q <= cfg_valid && (word >= WORD_WIDE) && (word < WORD_WIDE + NUM_COEF);
+      ext_wr_q <= cfg_valid && (word inside {WORD_KAPPA, WORD_MON2, WORD_REC0, WORD_REC1});
+      mode_wr_q <= cfg_valid && (word == WORD_MODE);
+      kappa_wr_q <= cfg_valid && (word == WORD_KAPPA);
     end
   end
 
@@ -86,7 +112,26 @@ module spt_lp_fetch
     end else begin
       coef_index_q <= COEF_INDEX_W'(word - WORD_TRACK);
     end
+    case (word)
+      WORD_MON2: ext_index_q <= EXT_MON2;
+      WORD_REC0: ext_index_q <= EXT_REC0;
+      WORD_REC1: ext_index_q <= EXT_REC1;
+      default:   ext_index_q <= EXT_KAPPA;
+    endcase
   end
+
+  // Keep the mode and the pull-in kappa of every bank in registers, for the issue stage
+  always_ff @(posedge clk) begin
+    if (mode_wr_q) begin
+      boc_q[BANK_W'({channel_q, bank_q})] <= data_q[MODE_BOC_BIT];
+    end
+    if (kappa_wr_q) begin
+      pull_q[BANK_W'({channel_q, bank_q})] <= data_q[7:0];
+    end
+  end
+
+  assign front_boc  = boc_q[BANK_W'({rd_channel, rd_bank})];
+  assign front_pull = pull_q[BANK_W'({rd_channel, rd_bank})];
 
   spt_lp_cfg #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -151,6 +196,27 @@ module spt_lp_fetch
       .out_data  (wide_data)
   );
 
-  assign rd_busy = base_busy || track_busy || wide_busy;
+  spt_lp_cfg #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .WIDTH       (32),
+      .WORDS       (EXT_WORDS)
+  ) u_ext (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid  (ext_wr_q),
+      .wr_channel(channel_q),
+      .wr_bank   (bank_q),
+      .wr_index  (ext_index_q),
+      .wr_data   (data_q),
+      .rd_start  (rd_start),
+      .rd_channel(rd_channel),
+      .rd_bank   (rd_bank),
+      .rd_busy   (ext_busy),
+      .out_valid (ext_valid),
+      .out_index (ext_index),
+      .out_data  (ext_data)
+  );
+
+  assign rd_busy = base_busy || track_busy || wide_busy || ext_busy;
 
 endmodule

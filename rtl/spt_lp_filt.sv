@@ -16,6 +16,7 @@ module spt_lp_filt
     input logic signed [  ANGLE_W-1:0] in_theta,
     input logic signed [  ANGLE_W-1:0] in_phase_error,
     input logic signed [         15:0] in_disc,
+    input logic                        in_hold,
     input logic signed [         31:0] in_carrier_rate,
     input coef_t                       in_coef        [NUM_COEF],
     input logic        [         15:0] in_aid_scale,
@@ -31,7 +32,7 @@ module spt_lp_filt
   localparam int unsigned RATE_SHIFT = 24;
   localparam int unsigned PROD_W = 33;
   localparam int unsigned PART_W = 25;
-  localparam int unsigned LATENCY = 17;
+  localparam int unsigned LATENCY = 18;
   localparam int unsigned WRITE_STAGE = 11;
   localparam int unsigned ADDR_W = $clog2(NUM_CHANNELS);
 
@@ -78,6 +79,7 @@ module spt_lp_filt
   logic signed [ANGLE_W-1:0] theta_1;
   logic signed [ANGLE_W-1:0] phase_error_1;
   logic signed [       15:0] disc_1;
+  logic                      hold_q           [     1:8];
   logic signed [       31:0] carrier_rate_1;
   coef_t                     coef_1           [NUM_COEF];
   logic        [       15:0] aid_scale_1;
@@ -129,16 +131,18 @@ module spt_lp_filt
   state_word_t               dll_next_q       [       5];
 
   // Code rate and carrier aiding
-  logic        [       31:0] code_base_q      [       8];
+  logic        [       31:0] code_base_q      [       9];
   logic signed [       31:0] carrier_rate_13;
-  logic signed [       31:0] carrier_rate_q   [       3];
-  logic        [       23:0] aid_low_low_14;
-  logic        [       23:0] aid_low_high_14;
-  logic signed [       24:0] aid_high_low_14;
-  logic signed [       24:0] aid_high_high_14;
-  logic        [       15:0] aid_low_15;
-  logic signed [       31:0] aid_high_15;
-  logic signed [       31:0] aid_upper_16;
+  logic signed [       31:0] carrier_rate_q   [       4];
+  logic        [       15:0] aid_byte_14      [       3] [2];
+  logic signed [       16:0] aid_top_14       [       2];
+  logic        [       23:0] aid_low_low_15;
+  logic        [       23:0] aid_low_high_15;
+  logic signed [       24:0] aid_high_low_15;
+  logic signed [       24:0] aid_high_high_15;
+  logic        [       15:0] aid_low_16;
+  logic signed [       31:0] aid_high_16;
+  logic signed [       31:0] aid_upper_17;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,12 +159,16 @@ module spt_lp_filt
 
   // Register the inputs while the state is read
   always_ff @(posedge clk) begin
-    channel_1      <= ADDR_W'(in_channel);
-    first_1        <= in_first;
-    pilot_1        <= in_pilot;
-    theta_1        <= in_theta;
-    phase_error_1  <= in_phase_error;
-    disc_1         <= in_disc;
+    channel_1     <= ADDR_W'(in_channel);
+    first_1       <= in_first;
+    pilot_1       <= in_pilot;
+    theta_1       <= in_theta;
+    phase_error_1 <= in_phase_error;
+    disc_1        <= in_disc;
+    hold_q[1]     <= in_hold;
+    for (int s = 2; s <= 8; s++) begin
+      hold_q[s] <= hold_q[s-1];
+    end
     carrier_rate_1 <= in_carrier_rate;
     coef_1         <= in_coef;
     aid_scale_1    <= in_aid_scale;
@@ -273,13 +281,13 @@ module spt_lp_filt
     end
   end
 
-  // dll = dll + T(DLL_K2, D), then dll + T(DLL_K1, D)
+  // dll = dll + T(DLL_K2, D), then dll + T(DLL_K1, D); a recovery holds the state
   spt_lp_add #(
       .WIDTH(STATE_W)
   ) u_dll_next (
       .clk(clk),
       .a  (dll_q[2]),
-      .b  (term_4[T_DLL2]),
+      .b  (hold_q[4] ? '0 : term_4[T_DLL2]),
       .sum(dll_next_6)
   );
 
@@ -352,40 +360,52 @@ module spt_lp_filt
 
   assign carrier_rate_13 = 32'(carrier_sum_13 >>> RATE_SHIFT);
 
-  // Start the code rate from the nominal rate and the code loop
+  // Start the code rate from the nominal rate and the code loop, which a recovery leaves out
   always_ff @(posedge clk) begin
-    code_base_q[0] <= code_nominal_q[6] + 32'(dll_sum_8 >>> RATE_SHIFT);
-    for (int s = 1; s < 8; s++) begin
+    code_base_q[0] <= code_nominal_q[6] + (hold_q[8] ? '0 : 32'(dll_sum_8 >>> RATE_SHIFT));
+    for (int s = 1; s < 9; s++) begin
       code_base_q[s] <= code_base_q[s-1];
     end
   end
 
-  // Multiply the carrier rate by the aiding scale in 16x8 parts
+  // Multiply the carrier rate by the aiding scale in 8x8 parts
   always_ff @(posedge clk) begin
-    aid_low_low_14 <= carrier_rate_13[15:0] * aid_scale_q[11][7:0];
-    aid_low_high_14 <= carrier_rate_13[15:0] * aid_scale_q[11][15:8];
-    aid_high_low_14 <= $signed(carrier_rate_13[31:16]) * $signed({1'b0, aid_scale_q[11][7:0]});
-    aid_high_high_14 <= $signed(carrier_rate_13[31:16]) * $signed({1'b0, aid_scale_q[11][15:8]});
+    for (int c = 0; c < 3; c++) begin
+      for (int a = 0; a < 2; a++) begin
+        aid_byte_14[c][a] <= carrier_rate_13[c*8+:8] * aid_scale_q[11][a*8+:8];
+      end
+    end
+    for (int a = 0; a < 2; a++) begin
+      aid_top_14[a] <= $signed(carrier_rate_13[31:24]) * $signed({1'b0, aid_scale_q[11][a*8+:8]});
+    end
     carrier_rate_q[0] <= carrier_rate_13;
-    for (int s = 1; s < 3; s++) begin
+    for (int s = 1; s < 4; s++) begin
       carrier_rate_q[s] <= carrier_rate_q[s-1];
     end
   end
 
+  // Join the parts into four 16x8 products
   always_ff @(posedge clk) begin
-    aid_low_15  <= 16'((32'(aid_low_low_14) + (32'(aid_low_high_14) << 8)) >> 16);
-    aid_high_15 <= 32'(aid_high_low_14) + (32'(aid_high_high_14) <<< 8);
+    aid_low_low_15   <= 24'(aid_byte_14[0][0]) + (24'(aid_byte_14[1][0]) << 8);
+    aid_low_high_15  <= 24'(aid_byte_14[0][1]) + (24'(aid_byte_14[1][1]) << 8);
+    aid_high_low_15  <= 25'(aid_byte_14[2][0]) + (25'(aid_top_14[0]) <<< 8);
+    aid_high_high_15 <= 25'(aid_byte_14[2][1]) + (25'(aid_top_14[1]) <<< 8);
+  end
+
+  always_ff @(posedge clk) begin
+    aid_low_16  <= 16'((32'(aid_low_low_15) + (32'(aid_low_high_15) << 8)) >> 16);
+    aid_high_16 <= 32'(aid_high_low_15) + (32'(aid_high_high_15) <<< 8);
   end
 
   // Bits 47:16 of the product
   always_ff @(posedge clk) begin
-    aid_upper_16 <= aid_high_15 + $signed({16'b0, aid_low_15});
+    aid_upper_17 <= aid_high_16 + $signed({16'b0, aid_low_16});
   end
 
   // Add the aiding, bits 47:24 of the product sign extended
   always_ff @(posedge clk) begin
-    out_carrier_rate <= carrier_rate_q[2];
-    out_code_rate    <= code_base_q[7] + 32'(aid_upper_16 >>> 8);
+    out_carrier_rate <= carrier_rate_q[3];
+    out_code_rate    <= code_base_q[8] + 32'(aid_upper_17 >>> 8);
   end
 
   assign out_valid = valid_q[LATENCY-1];

@@ -2,9 +2,11 @@
 
 module spt_mon
   import spt_pkg::*;
+  import spt_lp_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 64,
-    parameter int unsigned TAG_W = 2
+    parameter int unsigned TAG_W = 2,
+    parameter bit VEVL_ENABLE = 1
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -13,9 +15,7 @@ module spt_mon
 
   localparam int unsigned POWER_SQ_W = 2 * MAG_W;
   localparam int unsigned DIFF_W = POWER_SQ_W + 1;
-  localparam int unsigned FLOOR_PROD_W = NSAMP_W + POWER_W;
-  localparam int unsigned FLOOR_FULL_W = FLOOR_PROD_W + 7;
-  localparam int unsigned FLOOR_W = FLOOR_FULL_W - NOISE_SHIFT;
+  localparam int unsigned FLOOR_W = NOISE_FLOOR_W;
   localparam int unsigned THR_W = FLOOR_W + 8;
   localparam int unsigned PLI_W = 24;
   localparam int unsigned LOG_W = 14;
@@ -23,15 +23,15 @@ module spt_mon
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned CN0_W = 16;
   localparam int unsigned ADDR_W = $clog2(NUM_CHANNELS);
-  localparam int unsigned HALF_MAG_W = MAG_W / 2;
   localparam int unsigned SAMPLE_RATE = 38_400_000;
   localparam int unsigned CN0_SCALE = 771;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
-  // Pipeline stages: state read, marker answer, dump answer and write-back
+  // Pipeline stages: state read, marker answer, write-back and dump answer
   localparam int unsigned READ_STAGE = 2;
   localparam int unsigned MARKER_STAGE = 4;
-  localparam int unsigned LAST = 14;
+  localparam int unsigned WRITE_STAGE = 14;
+  localparam int unsigned LAST = 15;
 
   typedef struct packed {
     logic [COUNT_W-1:0] code_present;
@@ -48,6 +48,8 @@ module spt_mon
     lock_state_t           locks;
     logic [CN0_W-1:0]      cn0;
     logic                  sat;
+    logic                  reported;
+    logic                  side_peak;
   } mon_state_t;
 
   // Log code L(x) = 256 e + f, e the leading one position and f the eight bits below it
@@ -78,43 +80,57 @@ module spt_mon
   logic        [      ADDR_W-1:0] ram_addr;
   logic                           marker_write;
   logic                           dump_write;
+  logic                           dump_answer;
 
   // Request fields carried along, indexed by stage
   logic                           marker_q             [1:MARKER_STAGE];
   logic        [       TAG_W-1:0] tag_q                [        1:LAST];
   logic        [      ADDR_W-1:0] channel_q            [        1:LAST];
   logic                           first_q              [           1:6];
-  logic                           sat_q                [           1:3];
+  logic                           boc_q                [          1:13];
+  logic                           sat_q                [           1:4];
   logic        [             7:0] sig_thr_q            [           1:8];
   logic        [             3:0] avg_shift_q          [           1:5];
   logic        [             7:0] lock_on_q            [          1:13];
   logic        [             7:0] lock_off_q           [          1:13];
   logic        [            15:0] pli_thr_q            [           1:5];
+  logic        [             7:0] slip_thr_1;
 
   // Power, noise-floor and phase inputs
-  logic        [HALF_MAG_W*2-1:0] mag_high_sq_1;
-  logic        [HALF_MAG_W*2-1:0] mag_cross_1;
-  logic        [HALF_MAG_W*2-1:0] mag_low_sq_1;
-  logic        [            23:0] floor_a_1;
-  logic        [            23:0] floor_b_1;
-  logic        [            25:0] floor_c_1;
-  logic        [            23:0] floor_d_1;
-  logic        [            17:0] floor_e_1;
   logic        [       ANGLE_W:0] error_abs_1;
   logic        [     NSAMP_W-1:0] nsamp_1;
-  logic        [            31:0] floor_ab_2;
-  logic        [            26:0] floor_cd_2;
-  logic        [            17:0] floor_e_2;
   logic        [       PLI_W-1:0] pli_in_q             [           2:4];
   logic        [       LOG_W-1:0] log_nsamp_2;
   logic signed [         LOG_W:0] log_rate_q           [          3:11];
   logic        [  POWER_SQ_W-1:0] power_3;
   logic        [  POWER_SQ_W-1:0] power_q              [           4:6];
-  logic        [FLOOR_PROD_W-1:0] floor_prod_4;
-  logic        [FLOOR_PROD_W-1:0] floor_prod_q         [           5:6];
-  logic        [FLOOR_FULL_W-1:0] floor_part_6;
-  logic        [FLOOR_FULL_W-1:0] floor_full_8;
   logic        [     FLOOR_W-1:0] floor_8;
+
+  // Cycle slips, sine-BOC tests and recovery
+  logic                           slip_big_q           [           2:4];
+  logic        [NUM_CHANNELS-1:0] slip_q;
+  logic                           reseed_q             [           5:6];
+  logic                           reseed_4;
+  logic                           lock_before_q        [          5:13];
+  logic                           present_13;
+  logic        [    ENERGY_W-1:0] energy_5;
+  logic                           energy_clean_13;
+  logic                           energy_trip_13;
+  logic                           side_clean_13;
+  logic                           side_trip_13;
+  logic                           clean_13;
+  logic                           reported_13;
+  logic                           rec_hold_15;
+  logic signed [      STEP_W-1:0] rec_step_15;
+  logic                           rec_recovery_15;
+  logic                           rec_failed_15;
+  logic        [             7:0] marker_kappa;
+  logic                           marker_recovery;
+  logic                           reported_15;
+  logic                           carrier_lock_15;
+  logic        [       CN0_W-1:0] cn0_15;
+  logic                           sat_15;
+  logic                           side_peak_15;
 
   // State and its updates
   lock_state_t                    locks_q              [          4:13];
@@ -159,6 +175,8 @@ module spt_mon
   logic signed [         Q_W+1:0] cn0_wide;
   logic        [       CN0_W-1:0] cn0_next;
   mon_state_t                     state_14;
+  logic                           reported_4;
+  logic                           side_peak_4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -181,12 +199,14 @@ module spt_mon
     tag_q[1]       <= mon.req_tag;
     channel_q[1]   <= ADDR_W'(mon.req_channel);
     first_q[1]     <= mon.req_first;
+    boc_q[1]       <= mon.req_boc;
     sat_q[1]       <= mon.req_sat;
     sig_thr_q[1]   <= mon.req_sig_thr;
     avg_shift_q[1] <= mon.req_avg_shift;
     lock_on_q[1]   <= mon.req_lock_on;
     lock_off_q[1]  <= mon.req_lock_off;
     pli_thr_q[1]   <= mon.req_pli_thr;
+    slip_thr_1     <= mon.req_slip_thr;
     for (int s = 2; s <= MARKER_STAGE; s++) begin
       marker_q[s] <= marker_q[s-1];
     end
@@ -197,6 +217,7 @@ module spt_mon
     for (int s = 2; s <= 13; s++) begin
       lock_on_q[s]  <= lock_on_q[s-1];
       lock_off_q[s] <= lock_off_q[s-1];
+      boc_q[s]      <= boc_q[s-1];
     end
     for (int s = 2; s <= 8; s++) begin
       sig_thr_q[s] <= sig_thr_q[s-1];
@@ -208,82 +229,50 @@ module spt_mon
       avg_shift_q[s] <= avg_shift_q[s-1];
       pli_thr_q[s]   <= pli_thr_q[s-1];
     end
-    for (int s = 2; s <= 3; s++) begin
+    for (int s = 2; s <= 4; s++) begin
       sat_q[s] <= sat_q[s-1];
     end
   end
 
-  // Square the magnitude, multiply the sample count by the power in 16x8 parts
+  // Phase error magnitude
   always_ff @(posedge clk) begin
-    mag_high_sq_1 <= mon.req_mag[MAG_W-1:HALF_MAG_W] * mon.req_mag[MAG_W-1:HALF_MAG_W];
-    mag_cross_1 <= mon.req_mag[MAG_W-1:HALF_MAG_W] * mon.req_mag[HALF_MAG_W-1:0];
-    mag_low_sq_1 <= mon.req_mag[HALF_MAG_W-1:0] * mon.req_mag[HALF_MAG_W-1:0];
-    floor_a_1 <= mon.req_nsamp[15:0] * mon.req_power_ref[7:0];
-    floor_b_1 <= mon.req_nsamp[15:0] * mon.req_power_ref[15:8];
-    floor_c_1 <= mon.req_nsamp[15:0] * mon.req_power_ref[POWER_W-1:16];
-    floor_d_1 <= mon.req_nsamp[NSAMP_W-1:16] * mon.req_power_ref[15:0];
-    floor_e_1 <= mon.req_nsamp[NSAMP_W-1:16] * mon.req_power_ref[POWER_W-1:16];
     error_abs_1   <= (mon.req_phase_error < 0) ? -(ANGLE_W + 1)'(mon.req_phase_error)
                                                : (ANGLE_W + 1)'(mon.req_phase_error);
     nsamp_1 <= mon.req_nsamp;
   end
 
   // pw = |P|^2
-  spt_lp_add #(
-      .WIDTH(POWER_SQ_W)
+  spt_lp_square #(
+      .WIDTH(MAG_W)
   ) u_power (
-      .clk(clk),
-      .a  ({mag_high_sq_1, mag_low_sq_1}),
-      .b  (POWER_SQ_W'(mag_cross_1) << (HALF_MAG_W + 1)),
-      .sum(power_3)
+      .clk   (clk),
+      .x     (mon.req_mag),
+      .square(power_3)
   );
 
+  // A dump slips when carrier lock was set and |pe| >= SLIP_THR << 8
   always_ff @(posedge clk) begin
-    floor_ab_2  <= 32'(floor_a_1) + (32'(floor_b_1) << 8);
-    floor_cd_2  <= 27'(floor_c_1) + 27'(floor_d_1);
-    floor_e_2   <= floor_e_1;
+    slip_big_q[2] <= error_abs_1 >= {1'b0, slip_thr_1, 8'b0};
+    slip_big_q[3] <= slip_big_q[2];
+    slip_big_q[4] <= slip_big_q[3];
+  end
+
+  always_ff @(posedge clk) begin
     log_nsamp_2 <= log_code(64'(nsamp_1));
   end
 
-  // nsamp * power_ref
-  spt_lp_add #(
-      .WIDTH(FLOOR_PROD_W)
-  ) u_floor_prod (
-      .clk(clk),
-      .a  ({floor_e_2, floor_ab_2}),
-      .b  (FLOOR_PROD_W'(floor_cd_2) << 16),
-      .sum(floor_prod_4)
+  spt_mon_floor u_floor (
+      .clk      (clk),
+      .nsamp    (mon.req_nsamp),
+      .power_ref(mon.req_power_ref),
+      .floor_8  (floor_8)
   );
-
-  // Times 114, as 128 + 2 - 16, then the shift
-  spt_lp_add #(
-      .WIDTH(FLOOR_FULL_W)
-  ) u_floor_part (
-      .clk(clk),
-      .a  (FLOOR_FULL_W'(floor_prod_4) << 7),
-      .b  (FLOOR_FULL_W'(floor_prod_4) << 1),
-      .sum(floor_part_6)
-  );
-
-  spt_lp_add #(
-      .WIDTH   (FLOOR_FULL_W),
-      .SUBTRACT(1'b1)
-  ) u_floor_full (
-      .clk(clk),
-      .a  (floor_part_6),
-      .b  (FLOOR_FULL_W'(floor_prod_q[6]) << 4),
-      .sum(floor_full_8)
-  );
-
-  assign floor_8 = FLOOR_W'(floor_full_8 >> NOISE_SHIFT);
 
   always_ff @(posedge clk) begin
     power_q[4] <= power_3;
     for (int s = 5; s <= 6; s++) begin
       power_q[s] <= power_q[s-1];
     end
-    floor_prod_q[5] <= floor_prod_4;
-    floor_prod_q[6] <= floor_prod_q[5];
     pli_in_q[2] <= PLI_W'(error_abs_1) << 8;
     for (int s = 3; s <= 4; s++) begin
       pli_in_q[s] <= pli_in_q[s-1];
@@ -304,12 +293,16 @@ module spt_mon
       cn0_4          <= '0;
       pp_old_q[4]    <= '0;
       pli_old_4      <= '0;
+      reported_4     <= 1'b0;
+      side_peak_4    <= 1'b0;
     end else begin
       locks_q[4]     <= ram_rdata.locks;
       state_sat_q[4] <= ram_rdata.sat;
       cn0_4          <= ram_rdata.cn0;
       pp_old_q[4]    <= ram_rdata.power;
       pli_old_4      <= ram_rdata.pli;
+      reported_4     <= ram_rdata.reported;
+      side_peak_4    <= ram_rdata.side_peak;
     end
     pli_diff_4  <= $signed({1'b0, pli_in_q[3]}) - $signed({1'b0, ram_rdata.pli});
 
@@ -319,7 +312,7 @@ module spt_mon
     for (int s = 5; s <= 12; s++) begin
       locks_q[s] <= locks_q[s-1];
     end
-    state_sat_q[5] <= state_sat_q[4] || sat_q[3];
+    state_sat_q[5] <= state_sat_q[4] || sat_q[4];
     for (int s = 6; s <= 13; s++) begin
       state_sat_q[s] <= state_sat_q[s-1];
     end
@@ -346,8 +339,13 @@ module spt_mon
     power_step_6 <= POWER_SQ_W'(power_diff_5 >>> avg_shift_q[5]);
   end
 
-  assign pp_base_6 = first_q[6] ? power_q[6] : pp_old_q[6];
-  assign pp_add_6  = first_q[6] ? '0 : power_step_6;
+  assign pp_base_6 = (first_q[6] || reseed_q[6]) ? power_q[6] : pp_old_q[6];
+  assign pp_add_6  = (first_q[6] || reseed_q[6]) ? '0 : power_step_6;
+
+  always_ff @(posedge clk) begin
+    reseed_q[5] <= reseed_4;
+    reseed_q[6] <= reseed_q[5];
+  end
 
   spt_lp_add #(
       .WIDTH(POWER_SQ_W)
@@ -492,6 +490,10 @@ module spt_mon
     end
   end
 
+  // Report code lock only while both sine-BOC tests are clean
+  assign clean_13 = energy_clean_13 && side_clean_13;
+  assign reported_13 = locks_q[13].code_lock && (!boc_q[13] || clean_13);
+
   always_ff @(posedge clk) begin
     state_14 <= '{
         power: pp_q[13],
@@ -505,36 +507,130 @@ module spt_mon
             carrier_lock: carrier_lock_next
         },
         cn0: cn0_next,
-        sat: state_sat_q[13]
+        sat: state_sat_q[13],
+        reported: reported_13,
+        side_peak: boc_q[13] && !clean_13
     };
+    reported_15 <= state_14.reported;
+    carrier_lock_15 <= state_14.locks.carrier_lock;
+    cn0_15 <= state_14.cn0;
+    sat_15 <= state_14.sat;
+    side_peak_15 <= state_14.side_peak;
   end
 
-  // Answer a marker from the stored state, a dump after the update
+  // Sticky slip flags, set by dumps and taken by markers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slip_q <= '0;
+    end else begin
+      if (valid_q[MARKER_STAGE-1] && marker_q[MARKER_STAGE]) begin
+        slip_q[channel_q[MARKER_STAGE]] <= 1'b0;
+      end else if (valid_q[MARKER_STAGE-1] && slip_big_q[4] && locks_q[4].carrier_lock) begin
+        slip_q[channel_q[MARKER_STAGE]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    present_13       <= present;
+    lock_before_q[5] <= locks_q[4].code_lock;
+    for (int s = 6; s <= 13; s++) begin
+      lock_before_q[s] <= lock_before_q[s-1];
+    end
+  end
+
+  // Energy test and watchdog, then the recovery sequence
+  spt_mon_pcf #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .VEVL_ENABLE (VEVL_ENABLE)
+  ) u_pcf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .req_valid       (mon.req_valid && !mon.req_marker),
+      .req_channel     (mon.req_channel),
+      .req_first       (mon.req_first),
+      .req_mag         (mon.req_mag),
+      .req_energy_early(mon.req_energy_early),
+      .req_energy_late (mon.req_energy_late),
+      .req_side        (mon.req_side),
+      .req_avg_shift   (mon.req_avg_shift),
+      .req_lock_on     (mon.req_lock_on),
+      .req_lock_off    (mon.req_lock_off),
+      .req_energy_thr  (mon.req_boc_cfg.energy_thr),
+      .req_wd_thr      (mon.req_boc_cfg.wd_thr),
+      .req_wd_limit    (mon.req_boc_cfg.wd_limit),
+      .power_avg_8     (pp_8),
+      .energy_5        (energy_5),
+      .energy_clean_13 (energy_clean_13),
+      .energy_trip_13  (energy_trip_13),
+      .side_clean_13   (side_clean_13),
+      .side_trip_13    (side_trip_13)
+  );
+
+  spt_mon_rec #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_rec (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid      (mon.req_valid && !mon.req_marker),
+      .req_channel    (mon.req_channel),
+      .req_first      (mon.req_first),
+      .req_boc        (mon.req_boc),
+      .req_cfg        (mon.req_boc_cfg),
+      .energy_5       (energy_5),
+      .present_13     (present_13),
+      .lock_before_13 (lock_before_q[13]),
+      .code_lock_13   (locks_q[13].code_lock),
+      .reported_13    (reported_13),
+      .energy_trip_13 (energy_trip_13),
+      .side_trip_13   (side_trip_13),
+      .reseed_4       (reseed_4),
+      .hold_15        (rec_hold_15),
+      .step_15        (rec_step_15),
+      .recovery_15    (rec_recovery_15),
+      .failed_15      (rec_failed_15),
+      .front_channel  (mon.front_channel),
+      .front_kappa    (mon.front_kappa),
+      .marker_channel (CHANNEL_W'(channel_q[MARKER_STAGE])),
+      .marker_kappa   (marker_kappa),
+      .marker_recovery(marker_recovery)
+  );
+
+  // Answer a marker from the stored state, a dump after the update and its recovery step
   assign marker_write = valid_q[MARKER_STAGE-1] && marker_q[MARKER_STAGE] && !first_q[MARKER_STAGE];
-  assign dump_write = valid_q[LAST-1];
+  assign dump_write = valid_q[WRITE_STAGE-1];
+  assign dump_answer = valid_q[LAST-1];
 
   always_comb begin
-    mon.rsp_valid = (valid_q[MARKER_STAGE-1] && marker_q[MARKER_STAGE]) || dump_write;
-    mon.rsp_tag = dump_write ? tag_q[LAST] : tag_q[MARKER_STAGE];
-    mon.rsp_code_lock = dump_write ? state_14.locks.code_lock : locks_q[MARKER_STAGE].code_lock;
-    mon.rsp_carrier_lock = dump_write ? state_14.locks.carrier_lock
-                                      : locks_q[MARKER_STAGE].carrier_lock;
-    mon.rsp_cn0 = dump_write ? state_14.cn0 : cn0_4;
-    mon.rsp_sat = dump_write ? state_14.sat : state_sat_q[MARKER_STAGE];
+    mon.rsp_valid = (valid_q[MARKER_STAGE-1] && marker_q[MARKER_STAGE]) || dump_answer;
+    mon.rsp_tag = dump_answer ? tag_q[LAST] : tag_q[MARKER_STAGE];
+    mon.rsp_code_lock = dump_answer ? reported_15 : reported_4;
+    mon.rsp_carrier_lock = dump_answer ? carrier_lock_15 : locks_q[MARKER_STAGE].carrier_lock;
+    mon.rsp_cn0 = dump_answer ? cn0_15 : cn0_4;
+    mon.rsp_sat = dump_answer ? sat_15 : state_sat_q[MARKER_STAGE];
+    mon.rsp_side_peak = dump_answer ? side_peak_15 : side_peak_4;
+    mon.rsp_slip = slip_q[channel_q[MARKER_STAGE]];
+    mon.rsp_recovery = dump_answer ? rec_recovery_15 : marker_recovery && !first_q[MARKER_STAGE];
+    mon.rsp_hold = rec_hold_15;
+    mon.rsp_step = rec_step_15;
+    mon.rsp_failed = rec_failed_15;
+    mon.rsp_kappa = marker_kappa;
   end
 
   // Write back, clearing the saturation flag once a record has taken it
   always_comb begin
     if (dump_write) begin
       ram_wdata = state_14;
-      ram_addr  = channel_q[LAST];
+      ram_addr  = channel_q[WRITE_STAGE];
     end else begin
       ram_wdata = '{
           power: pp_old_q[MARKER_STAGE],
           pli: pli_old_4,
           locks: locks_q[MARKER_STAGE],
           cn0: cn0_4,
-          sat: 1'b0
+          sat: 1'b0,
+          reported: reported_4,
+          side_peak: side_peak_4
       };
       ram_addr = marker_write ? channel_q[MARKER_STAGE] : channel_q[READ_STAGE];
     end

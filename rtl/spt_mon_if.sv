@@ -2,6 +2,7 @@
 
 interface spt_mon_if
   import spt_pkg::*;
+  import spt_lp_pkg::*;
 #(
     parameter int unsigned TAG_W = 2
 ) (
@@ -15,7 +16,11 @@ interface spt_mon_if
   logic        [    TAG_W-1:0] req_tag;
   logic        [CHANNEL_W-1:0] req_channel;
   logic                        req_first;
+  logic                        req_boc;
   logic        [    MAG_W-1:0] req_mag;
+  logic        [    MAG_W-1:0] req_energy_early;
+  logic        [    MAG_W-1:0] req_energy_late;
+  logic        [    MAG_W-1:0] req_side;
   logic signed [  ANGLE_W-1:0] req_phase_error;
   logic        [  NSAMP_W-1:0] req_nsamp;
   logic        [  POWER_W-1:0] req_power_ref;
@@ -25,6 +30,8 @@ interface spt_mon_if
   logic        [          7:0] req_lock_on;
   logic        [          7:0] req_lock_off;
   logic        [         15:0] req_pli_thr;
+  logic        [          7:0] req_slip_thr;
+  boc_cfg_t                    req_boc_cfg;
 
   // Response, tagged with its request
   logic                        rsp_valid;
@@ -33,6 +40,17 @@ interface spt_mon_if
   logic                        rsp_carrier_lock;
   logic        [         15:0] rsp_cn0;
   logic                        rsp_sat;
+  logic                        rsp_side_peak;
+  logic                        rsp_slip;
+  logic                        rsp_recovery;
+  logic                        rsp_hold;
+  logic signed [   STEP_W-1:0] rsp_step;
+  logic                        rsp_failed;
+  logic        [          7:0] rsp_kappa;
+
+  // Kappa of the channel of a dump being issued
+  logic        [CHANNEL_W-1:0] front_channel;
+  logic        [          7:0] front_kappa;
 
   modport lp(
       output req_valid,
@@ -40,7 +58,11 @@ interface spt_mon_if
       output req_tag,
       output req_channel,
       output req_first,
+      output req_boc,
       output req_mag,
+      output req_energy_early,
+      output req_energy_late,
+      output req_side,
       output req_phase_error,
       output req_nsamp,
       output req_power_ref,
@@ -50,12 +72,23 @@ interface spt_mon_if
       output req_lock_on,
       output req_lock_off,
       output req_pli_thr,
+      output req_slip_thr,
+      output req_boc_cfg,
       input rsp_valid,
       input rsp_tag,
       input rsp_code_lock,
       input rsp_carrier_lock,
       input rsp_cn0,
-      input rsp_sat
+      input rsp_sat,
+      input rsp_side_peak,
+      input rsp_slip,
+      input rsp_recovery,
+      input rsp_hold,
+      input rsp_step,
+      input rsp_failed,
+      input rsp_kappa,
+      output front_channel,
+      input front_kappa
   );
 
   modport mon(
@@ -64,7 +97,11 @@ interface spt_mon_if
       input req_tag,
       input req_channel,
       input req_first,
+      input req_boc,
       input req_mag,
+      input req_energy_early,
+      input req_energy_late,
+      input req_side,
       input req_phase_error,
       input req_nsamp,
       input req_power_ref,
@@ -74,12 +111,23 @@ interface spt_mon_if
       input req_lock_on,
       input req_lock_off,
       input req_pli_thr,
+      input req_slip_thr,
+      input req_boc_cfg,
       output rsp_valid,
       output rsp_tag,
       output rsp_code_lock,
       output rsp_carrier_lock,
       output rsp_cn0,
-      output rsp_sat
+      output rsp_sat,
+      output rsp_side_peak,
+      output rsp_slip,
+      output rsp_recovery,
+      output rsp_hold,
+      output rsp_step,
+      output rsp_failed,
+      output rsp_kappa,
+      input front_channel,
+      output front_kappa
   );
 
 endinterface

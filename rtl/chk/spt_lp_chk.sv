@@ -6,8 +6,10 @@ module spt_lp_chk
     parameter int unsigned NUM_ENGINES     = 8,
     parameter int unsigned MAX_ENGINES     = 8,
     parameter int unsigned RECORD_INTERVAL = 16,
-    parameter int unsigned SLOTS           = 4,
-    parameter int unsigned TAG_W           = 2
+    parameter int unsigned SLOTS           = 8,
+    parameter int unsigned TAG_W           = 3,
+    parameter int unsigned NUM_CHANNELS    = 64,
+    parameter int unsigned HOLD_DEPTH      = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,17 +22,20 @@ module spt_lp_chk
     input logic                             take,
 
     // input stage and issue
-    input logic             in_valid,
-    input logic             in_current,
-    input logic             in_issue,
-    input logic [TAG_W-1:0] issue_tag,
-    input logic [  TAG_W:0] inflight,
+    input logic                 in_valid,
+    input logic                 in_current,
+    input logic                 in_issue,
+    input logic [    TAG_W-1:0] issue_tag,
+    input logic [      TAG_W:0] inflight,
+    input logic                 issue_dump,
+    input logic                 issue_boc,
+    input logic [CHANNEL_W-1:0] issue_channel,
+    input logic                 vec_busy,
 
     // configuration fetch
     input logic cfg_write,
     input logic fetch_valid,
     input logic fetch_done,
-    input logic wait_valid,
     input logic entry,
 
     // results into the slots
@@ -47,11 +52,22 @@ module spt_lp_chk
     input logic                        retire,
     input logic                        retire_marker,
     input logic                        retire_killed,
+    input logic                        retire_boc,
     input logic [           TAG_W-1:0] retire_tag,
     input logic [CHANNEL_W-SLOT_W-1:0] retire_engine,
     input logic                        upd_valid    [NUM_ENGINES],
     input logic                        stat_valid,
-    input logic                        rec_valid
+    input logic                        rec_valid,
+
+    // record release
+    input logic                            hold_push,
+    input logic                            hold_pop,
+    input logic [    $clog2(HOLD_DEPTH):0] hold_level,
+    input logic                            hold_retire_op,
+    input logic                            hold_deferred,
+    input logic                            hold_marker,
+    input logic [$clog2(NUM_CHANNELS)-1:0] hold_marker_index,
+    input logic [        NUM_CHANNELS-1:0] hold_pending
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -68,6 +84,8 @@ module spt_lp_chk
   logic [      SLOTS-1:0] live_q;
   logic [      SLOTS-1:0] disc_seen_q;
   logic [      SLOTS-1:0] mon_seen_q;
+  logic [      SLOTS-1:0] boc_dump_q;
+  logic [  CHANNEL_W-1:0] channel_q      [      SLOTS];
 
   for (genvar e = 0; e < MAX_ENGINES; e++) begin : g_ready
     assign dump_ready[e] = grant_valid && (grant_engine == (CHANNEL_W - SLOT_W)'(e));
@@ -122,8 +140,6 @@ module spt_lp_chk
   assert property (@(posedge clk) disable iff (!rst_n) inflight <= (TAG_W + 1)'(SLOTS));
   a_issue_slot :
   assert property (@(posedge clk) disable iff (!rst_n) in_issue |-> !live_q[issue_tag]);
-  a_wait_free :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_done |-> !wait_valid);
 
   // A waiting record is issued within the interval unless writes took RAM cycles
   a_record_rate :
@@ -154,15 +170,42 @@ module spt_lp_chk
   a_dump_outputs :
   assert property (@(posedge clk) disable iff (!rst_n)
     retire && !retire_marker && !retire_killed |=> stat_valid
-      && upd_vector[retire_engine]);
+      && upd_vector[$past(
+      retire_engine
+  )]);
   a_marker_output :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retire && retire_marker && !retire_killed |=> rec_valid);
+    retire && retire_marker && !retire_killed && !retire_boc |=> hold_push);
   a_killed_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
     retire && retire_killed |=> !stat_valid && !rec_valid && (upd_vector == '0));
   a_rec_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |=> !rec_valid [* 4]);
+
+
+  // The PCF vectors of one dump are through before the next dump starts
+  a_vec_free :
+  assert property (@(posedge clk) disable iff (!rst_n) in_issue && issue_dump |-> !vec_busy);
+
+  // Dumps of one sine-BOC channel are far enough apart that kappa and recovery state settle
+  for (genvar t = 0; t < SLOTS; t++) begin : g_boc_apart
+    a_boc_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_issue && issue_dump && issue_boc && live_q[t] && boc_dump_q[t]
+        |-> channel_q[t] != issue_channel);
+  end
+
+  // The record queue never overflows, the RAM port serves one operation a cycle
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_push && !hold_pop |-> hold_level < ($clog2(
+      HOLD_DEPTH
+  ) + 1)'(HOLD_DEPTH));
+  a_hold_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(hold_retire_op && hold_deferred));
+  a_hold_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_marker |-> !hold_pending[hold_marker_index]);
 
   // Count cycles since the last issue and RAM cycles that writes took
   always_ff @(posedge clk) begin
@@ -195,10 +238,17 @@ module spt_lp_chk
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (in_issue) begin
+      channel_q[issue_tag] <= issue_channel;
+    end
+  end
+
   // Track the records in flight and the results they have
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_q      <= '0;
+      boc_dump_q  <= '0;
       disc_seen_q <= '0;
       mon_seen_q  <= '0;
     end else begin
@@ -212,6 +262,7 @@ module spt_lp_chk
         mon_seen_q[mon_rsp_tag] <= 1'b1;
       end
       if (in_issue) begin
+        boc_dump_q[issue_tag]  <= issue_dump && issue_boc;
         live_q[issue_tag]      <= 1'b1;
         disc_seen_q[issue_tag] <= 1'b0;
         mon_seen_q[issue_tag]  <= 1'b0;

@@ -1,0 +1,275 @@
+// Record release of sine-BOC channels and the record output
+
+module spt_lp_hold
+  import spt_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // A completed marker, held for sine-BOC
+    input logic            marker_valid,
+    input meas_rec_t       marker_rec,
+    input logic            marker_boc,
+    input logic      [7:0] marker_window,
+
+    // A processed dump of a sine-BOC channel, with its reported lock and side-peak flag
+    input logic                 dump_valid,
+    input logic [CHANNEL_W-1:0] dump_channel,
+    input logic                 dump_lock,
+    input logic                 dump_side_peak,
+
+    // Session events release a held record at once
+    input logic                 sess_valid,
+    input logic [CHANNEL_W-1:0] sess_channel,
+
+    output logic      out_valid,
+    output meas_rec_t out_rec
+);
+
+  localparam int unsigned ADDR_W = $clog2(NUM_CHANNELS);
+  localparam int unsigned DEPTH = 4;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned LEVEL_W = PTR_W + 1;
+  // The stream unit needs five cycles for the beats of one record
+  localparam int unsigned SPACING = 5;
+  localparam int unsigned GAP_W = $clog2(SPACING);
+  localparam logic [LEVEL_W-1:0] PENDING_ROOM = LEVEL_W'(DEPTH - 3);
+
+  // Work for the RAM port in the cycle after a marker that released an older record
+  typedef enum logic [1:0] {
+    DEFER_NONE,
+    DEFER_WRITE,
+    DEFER_PUSH
+  } defer_e;
+
+  logic      [NUM_CHANNELS-1:0] held_q;
+  logic      [NUM_CHANNELS-1:0] pending_q;
+  logic      [             7:0] left_q        [NUM_CHANNELS];
+  logic      [NUM_CHANNELS-1:0] lock_q;
+  logic      [NUM_CHANNELS-1:0] side_q;
+
+  logic      [      ADDR_W-1:0] marker_index;
+  logic      [      ADDR_W-1:0] dump_index;
+  logic      [      ADDR_W-1:0] sess_index;
+  logic                         marker_held;
+  logic                         dump_held;
+  logic                         dump_last;
+  logic                         dump_lock_new;
+  logic                         dump_side_new;
+
+  // RAM port
+  logic                         ram_en;
+  logic                         ram_we;
+  logic      [      ADDR_W-1:0] ram_addr;
+  meas_rec_t                    ram_wdata;
+  meas_rec_t                    ram_rdata;
+  logic                         retire_op;
+  logic                         pending_any;
+  logic      [      ADDR_W-1:0] pending_pick;
+  logic                         pending_read;
+
+  // Deferred work, reads in flight and direct records
+  defer_e                       defer_q;
+  meas_rec_t                    defer_rec_q;
+  logic      [      ADDR_W-1:0] defer_index_q;
+  logic                         read_q;
+  logic                         read_lock_q;
+  logic                         read_side_q;
+  logic                         direct_q;
+  meas_rec_t                    direct_rec_q;
+
+  // Output queue
+  meas_rec_t                    queue_q       [       DEPTH];
+  logic      [       PTR_W-1:0] write_ptr_q;
+  logic      [       PTR_W-1:0] read_ptr_q;
+  logic      [     LEVEL_W-1:0] level_q;
+  logic                         push;
+  meas_rec_t                    push_rec;
+  logic                         pop;
+  logic      [       GAP_W-1:0] gap_q;
+
+  assign marker_index = ADDR_W'(marker_rec.channel);
+  assign dump_index = ADDR_W'(dump_channel);
+  assign sess_index = ADDR_W'(sess_channel);
+  assign marker_held = held_q[marker_index];
+  assign dump_held = dump_valid && held_q[dump_index];
+  assign dump_last = left_q[dump_index] == 8'd1;
+  assign dump_lock_new = lock_q[dump_index] && dump_lock;
+  assign dump_side_new = side_q[dump_index] || dump_side_peak;
+
+  // Pick the lowest channel waiting for a release after a session event
+  always_comb begin
+    pending_any  = 1'b0;
+    pending_pick = '0;
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (pending_q[c]) begin
+        pending_any  = 1'b1;
+        pending_pick = ADDR_W'(c);
+      end
+    end
+  end
+
+  // One RAM operation a cycle: retirement first, then deferred work, then session releases.
+  // A session release waits while the queue holds more than one record, so that the two
+  // records one marker can release always find room.
+  assign retire_op = (marker_valid && marker_boc && (marker_held || (marker_window != '0)))
+                  || (dump_held && dump_last);
+  assign pending_read = !retire_op && !marker_valid && (defer_q == DEFER_NONE) && pending_any
+                     && ((level_q + LEVEL_W'(read_q || direct_q)) <= PENDING_ROOM);
+
+  always_comb begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = pending_pick;
+    ram_wdata = marker_rec;
+    if (marker_valid && marker_boc && marker_held) begin
+      ram_en   = 1'b1;
+      ram_addr = marker_index;
+    end else if (marker_valid && marker_boc && (marker_window != '0)) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = marker_index;
+    end else if (dump_held && dump_last) begin
+      ram_en   = 1'b1;
+      ram_addr = dump_index;
+    end else if (defer_q == DEFER_WRITE) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = defer_index_q;
+      ram_wdata = defer_rec_q;
+    end else if (pending_read) begin
+      ram_en = 1'b1;
+    end
+  end
+
+  spt_ram_sp #(
+      .WIDTH($bits(meas_rec_t)),
+      .DEPTH(NUM_CHANNELS)
+  ) u_held (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Track what each channel holds
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q    <= '0;
+      pending_q <= '0;
+    end else begin
+      if (marker_valid && marker_boc) begin
+        held_q[marker_index] <= marker_window != '0;
+      end
+      if (dump_held && dump_last) begin
+        held_q[dump_index] <= 1'b0;
+      end
+      if (pending_read) begin
+        pending_q[pending_pick] <= 1'b0;
+      end
+      if (sess_valid && held_q[sess_index]) begin
+        held_q[sess_index]    <= 1'b0;
+        pending_q[sess_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (marker_valid && marker_boc) begin
+      left_q[marker_index] <= marker_window;
+      lock_q[marker_index] <= 1'b1;
+      side_q[marker_index] <= 1'b0;
+    end
+    if (dump_held) begin
+      left_q[dump_index] <= left_q[dump_index] - 1'b1;
+      lock_q[dump_index] <= dump_lock_new;
+      side_q[dump_index] <= dump_side_new;
+    end
+  end
+
+  // Note the flags of a release and the work left for the next cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      defer_q  <= DEFER_NONE;
+      read_q   <= 1'b0;
+      direct_q <= 1'b0;
+    end else begin
+      defer_q <= DEFER_NONE;
+      read_q   <= (marker_valid && marker_boc && marker_held) || (dump_held && dump_last)
+               || pending_read;
+      direct_q <= (marker_valid && !marker_boc)
+               || (marker_valid && marker_boc && !marker_held && (marker_window == '0))
+               || (defer_q == DEFER_PUSH);
+      if (marker_valid && marker_boc && marker_held) begin
+        defer_q <= (marker_window == '0) ? DEFER_PUSH : DEFER_WRITE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (marker_valid && marker_boc && marker_held) begin
+      read_lock_q <= lock_q[marker_index];
+      read_side_q <= 1'b1;
+    end else if (dump_held && dump_last) begin
+      read_lock_q <= dump_lock_new;
+      read_side_q <= dump_side_new;
+    end else begin
+      read_lock_q <= lock_q[pending_pick];
+      read_side_q <= 1'b1;
+    end
+    defer_rec_q   <= marker_rec;
+    defer_index_q <= marker_index;
+    direct_rec_q  <= (defer_q == DEFER_PUSH) ? defer_rec_q : marker_rec;
+  end
+
+  // Queue released and direct records, one in each cycle at most
+  always_comb begin
+    push     = read_q || direct_q;
+    push_rec = direct_rec_q;
+    if (read_q) begin
+      push_rec                       = ram_rdata;
+      push_rec.flags[FLAG_CODE_LOCK] = read_lock_q;
+      push_rec.flags[FLAG_SIDE_PEAK] = read_side_q;
+    end
+  end
+
+  assign pop = (level_q != '0) && (gap_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      level_q     <= '0;
+      gap_q       <= '0;
+      out_valid   <= 1'b0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      level_q   <= level_q + LEVEL_W'(push) - LEVEL_W'(pop);
+      out_valid <= pop;
+      if (pop) begin
+        gap_q <= GAP_W'(SPACING - 1);
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_q[write_ptr_q] <= push_rec;
+    end
+    if (pop) begin
+      out_rec <= queue_q[read_ptr_q];
+    end
+  end
+
+endmodule
