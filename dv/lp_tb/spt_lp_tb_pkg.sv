@@ -70,6 +70,19 @@ package spt_lp_tb_pkg;
     logic [31:0] track[NUM_COEF];
     logic [31:0] wide[NUM_COEF];
 
+    // Monitor window: sine-BOC tests, slips and recovery
+    logic [7:0]  energy_thr;
+    logic [7:0]  wd_thr;
+    logic [7:0]  wd_limit;
+    logic [7:0]  slip_thr;
+    logic [15:0] rec_step;
+    logic [7:0]  rec_count;
+    logic [3:0]  dwell;
+    logic [3:0]  max_fail;
+    logic [7:0]  wait_dumps;
+    logic [7:0]  lock_hold;
+    logic [7:0]  ramp_hold;
+
     // Draw a bank: mostly loop gains a receiver would use, sometimes any value
     function void draw(bit extreme);
       real gain;
@@ -90,6 +103,12 @@ package spt_lp_tb_pkg;
       lock_off = 8'($urandom_range(1, 6));
       pli_thr = 16'($urandom_range(1000, 12000));
       mon1_upper = chance(20) ? ($urandom & 32'hFFFF_0000) : 32'h0;
+
+      // BPSK-R uses only the slip threshold of the monitor window; 255 never flags
+      {energy_thr, wd_thr, wd_limit} = 24'($urandom);
+      slip_thr = 8'd255;
+      {rec_step, rec_count, dwell, max_fail} = $urandom;
+      {wait_dumps, lock_hold, ramp_hold} = 24'($urandom);
       if (extreme) begin
         sig_thr = 8'($urandom);
         avg_shift = 4'($urandom);
@@ -130,6 +149,9 @@ package spt_lp_tb_pkg;
         CH_KAPPA / 4: return kappa_word;
         CH_MON0 / 4: return {lock_off, lock_on, 4'h0, avg_shift, sig_thr};
         CH_MON1 / 4: return mon1_upper | {16'h0, pli_thr};
+        CFG_WORDS + MON_MON2 / 4: return {slip_thr, wd_limit, wd_thr, energy_thr};
+        CFG_WORDS + MON_REC0 / 4: return {max_fail, dwell, rec_count, rec_step};
+        CFG_WORDS + MON_REC1 / 4: return {8'h0, ramp_hold, lock_hold, wait_dumps};
         default: begin
           if (w >= CH_COEF_TRACK / 4 && w < CH_COEF_TRACK / 4 + NUM_COEF)
             return track[w - CH_COEF_TRACK / 4];
@@ -376,6 +398,8 @@ package spt_lp_tb_pkg;
     meas_rec_t    seen_rec[MAX_CHANNELS][$];
     bit           keep_seen;
     bit           follow_updates;
+    bit           stop_on_failure;
+    int           trace_channel;
     bit           verbose;
 
     // Counts
@@ -395,6 +419,7 @@ package spt_lp_tb_pkg;
     int           max_interval;
     int           interval_violations;
     int           interval_limit;
+    int           latency_limit;
     int           accepts_per_engine[MAX_ENGINES];
     longint       accepted_cycles[$];
 
@@ -426,6 +451,8 @@ package spt_lp_tb_pkg;
       min_dump_gap = 512;
       keep_seen = 1'b0;
       follow_updates = 1'b1;
+      stop_on_failure = 1'b1;
+      if (!$value$plusargs("trace_channel=%d", trace_channel)) trace_channel = -1;
       verbose = $test$plusargs("verbose");
       first_present = -1;
       errors = 0;
@@ -443,6 +470,7 @@ package spt_lp_tb_pkg;
       max_interval = 0;
       interval_violations = 0;
       if (!$value$plusargs("interval_limit=%d", interval_limit)) interval_limit = 16;
+      latency_limit = 0;
     endfunction
 
     function void error(string text);
@@ -466,7 +494,18 @@ package spt_lp_tb_pkg;
     endfunction
 
     function void queue_bank(int channel, bit bank);
-      for (int w = 0; w < CFG_WORDS; w++) queue_cfg(channel, bank, w, chan[channel].bank[bank].word(w));
+      for (int w = 0; w < CFG_WORDS_ALL; w++)
+        queue_cfg(channel, bank, w, chan[channel].bank[bank].word(w));
+    endfunction
+
+    // Records the model released outside a record of their own channel's stream
+    function void take_released();
+      meas_rec_t mrec;
+      while (model.released.size() != 0) begin
+        mrec = model.released.pop_front();
+        exp_rec[mrec.channel].push_back(mrec);
+        exp_rec_at[mrec.channel].push_back(cycle);
+      end
     endfunction
 
     function void queue_session(int channel, logic [7:0] tag, bit running, logic [3:0] gen);
@@ -525,6 +564,7 @@ package spt_lp_tb_pkg;
       hold_until[channel][0] = cycle + hold_cycles;
       hold_until[channel][1] = cycle + hold_cycles;
       model.session(channel, tag, running, gen);
+      take_released();
       return 1'b1;
     endfunction
 
@@ -567,13 +607,15 @@ package spt_lp_tb_pkg;
       last_accept[c][rec.gen[0]] = cycle;
       if (rec.kind == REC_DUMP) last_dump_accept[c] = cycle;
       model.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+      if (c == trace_channel && has_upd)
+        $display("[%0d] channel %0d sample %h: %s", cycle, c, rec.sample, model.trace_string());
       if (verbose)
         $display("[%0d] engine %0d takes %s of channel %0d session %0d gen %0d sample %h: %s", cycle,
                  engine, rec.kind == REC_DUMP ? "dump" : "marker", c, rec.session, rec.gen,
                  rec.sample, has_stat ? $sformatf("cn0 %0d lock %0b%0b", stat.cn0,
                  stat.code_lock, stat.carrier_lock) : has_rec ? $sformatf("record cn0 %0d flags %h",
                  mrec.cn0, mrec.flags) : "dropped");
-      if (!(has_upd || has_stat || has_rec)) begin
+      if (!(has_upd || has_stat || has_rec) && !(rec.kind == REC_MARKER && model.accepts(rec))) begin
         dropped++;
         if (verbose)
           $display("[%0d] dropped %s of channel %0d session %0d (current %0d, running %0b)", cycle,
@@ -593,6 +635,8 @@ package spt_lp_tb_pkg;
         exp_rec[c].push_back(mrec);
         exp_rec_at[c].push_back(cycle);
       end
+      take_released();
+      if (has_stat && stat.failed && stop_on_failure && chan[c].running) stop(c);
     endfunction
 
     // Acceptance rate: no 16 cycles in a row with a record waiting and none taken
@@ -617,6 +661,8 @@ package spt_lp_tb_pkg;
 
     function void note_latency(longint taken_at);
       if (cycle - taken_at > max_latency) max_latency = cycle - taken_at;
+      if (latency_limit != 0 && cycle - taken_at > latency_limit)
+        error($sformatf("output %0d cycles after the record that caused it", cycle - taken_at));
       last_output = cycle;
     endfunction
 

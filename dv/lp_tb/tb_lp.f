@@ -1,3 +1,5 @@
++incdir+dv/lp_tb
++incdir+dv/lp_tb/pullin
 rtl/spt_pkg.sv
 rtl/spt_lp_pkg.sv
 rtl/spt_dump_if.sv
@@ -21,9 +23,17 @@ rtl/spt_lp_cordic.sv
 rtl/spt_lp_div.sv
 rtl/spt_lp_fetch.sv
 rtl/spt_lp_filt.sv
+rtl/spt_lp_square.sv
+rtl/spt_lp_vec.sv
+rtl/spt_lp_pcf.sv
+rtl/spt_lp_hold.sv
+rtl/spt_mon_pcf.sv
+rtl/spt_mon_rec.sv
+rtl/spt_mon_floor.sv
 rtl/spt_mon.sv
 rtl/chk/spt_lp_chk.sv
 rtl/chk/spt_lp_bind.sv
 dv/model/spt_lp_model_pkg.sv
 dv/lp_tb/spt_lp_tb_pkg.sv
+dv/lp_tb/spt_lp_boc_pkg.sv
 dv/lp_tb/tb_lp.sv

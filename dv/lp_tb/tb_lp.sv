@@ -1,11 +1,13 @@
 // Loop processor testbench
 
 module tb_lp #(
-  parameter int NUM_ENGINES = 8
+  parameter int NUM_ENGINES = 8,
+  parameter int VEVL_ENABLE = 1
 );
   import spt_pkg::*;
   import spt_lp_model_pkg::*;
   import spt_lp_tb_pkg::*;
+  import spt_lp_boc_pkg::*;
 
   localparam int NUM_CHANNELS = NUM_ENGINES * CHANNELS_PER_ENGINE;
 
@@ -20,7 +22,7 @@ module tb_lp #(
 
   spt_lp #(
     .NUM_ENGINES(NUM_ENGINES),
-    .VEVL_ENABLE(1)
+    .VEVL_ENABLE(VEVL_ENABLE)
   ) u_dut (
     .clk  (clk),
     .rst_n(rst_n),
@@ -170,6 +172,7 @@ module tb_lp #(
     lpcfg_bus.sess_valid = 1'b0;
     rst_n = 1'b0;
     env = new(NUM_ENGINES);
+    env.model.vevl_enable = VEVL_ENABLE != 0;
     running_cycles = 1'b0;
 
     // Check that reset holds the outputs low
@@ -290,7 +293,7 @@ module tb_lp #(
       if (chance(20)) begin
         // Background writes to a bank nobody uses
         c = $urandom_range(0, NUM_CHANNELS - 1);
-        env.queue_cfg(c, ~env.chan[c].gen[0], $urandom_range(0, CFG_WORDS - 1), $urandom);
+        env.queue_cfg(c, ~env.chan[c].gen[0], $urandom_range(0, CFG_WORDS_ALL - 1), $urandom);
       end
       wait_cycles($urandom_range(0, 700));
       wait_queued_below(24);
@@ -777,10 +780,14 @@ module tb_lp #(
     env.push(rec);
   endtask
 
+  `include "tb_lp_boc_tests.svh"
+  `include "tb_lp_pullin.svh"
+
   // Test selection
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "lp_basic";
-    $display("tb_lp: test %s, %0d engines", test_name, NUM_ENGINES);
+    $display("tb_lp: test %s, %0d engines, VE and VL %s", test_name, NUM_ENGINES,
+             VEVL_ENABLE != 0 ? "built" : "left out");
     wait (running_cycles);
     wait_cycles(100);
     case (test_name)
@@ -794,6 +801,15 @@ module tb_lp #(
       "lp_sessions": test_sessions();
       "lp_generations": test_generations();
       "lp_closed_loop": test_closed_loop();
+      "lp_boc_basic": test_boc_basic();
+      "lp_boc_side_peak": test_boc_side_peak();
+      "lp_boc_recovery_fail": test_boc_recovery_fail();
+      "lp_boc_release": test_boc_release();
+      "lp_boc_burst": test_boc_burst();
+      "lp_boc_random": test_boc_random();
+      "lp_cycle_slip": test_cycle_slip();
+      "lp_pullin": test_pullin();
+      "lp_accuracy": test_accuracy();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(200);

@@ -84,7 +84,8 @@ module tb_lp_model_selftest;
               (6 << 16) | 1000, (2 << 16) | 300};
     wide = '{(6 << 16) | 30000, (2 << 16) | 700, (9 << 16) | 40000, (4 << 16) | 5000,
              (1 << 16) | 20, (7 << 16) | 1000, (3 << 16) | 300};
-    for (int w = 0; w < CFG_WORDS; w++) lp.cfg_write(channel, bank, w, 32'h0);
+    for (int w = 0; w < CFG_WORDS_ALL; w++) lp.cfg_write(channel, bank, w, 32'h0);
+    lp.cfg_write(channel, bank, CFG_WORDS + MON_MON2 / 4, 32'hFF00_0000);
     lp.cfg_write(channel, bank, CH_CODE_NOMINAL / 4, 114432000);
     lp.cfg_write(channel, bank, CH_AID / 4, 10894);
     lp.cfg_write(channel, bank, CH_MON0 / 4, (2 << 24) | (2 << 16) | (2 << 8) | 32);
@@ -140,6 +141,73 @@ module tb_lp_model_selftest;
     check($sformatf("step %0d carrier lock", step), stat.carrier_lock, want_carrier);
     check($sformatf("step %0d w1", step), lp.last.w1, want_w1);
     check($sformatf("step %0d dll", step), lp.last.dll, want_dll);
+  endtask
+
+  // Check the PCF vectors, the combination and the energy term worked by hand
+  task automatic check_boc_arithmetic();
+    cacc_t z1;
+    cacc_t z2;
+    cacc_t v;
+    longint mag;
+    longint r;
+    $display("lp_model_selftest: PCF arithmetic");
+    z1 = '{re: 1000, im: -600};
+    z2 = '{re: -700, im: 300};
+    v = pcf_vector(z1, z2, 64, 256, 9);
+    check("a.re = (64 * 1000 - 256 * 700) >>> 9", v.re, -225);
+    check("a.im = (-64 * 600 + 256 * 300) >>> 9", v.im, 75);
+    v = pcf_vector(z1, z2, 256, 64, 9);
+    check("b.re = (256 * 1000 - 64 * 700) >>> 9", v.re, 412);
+    check("b.im = (-256 * 600 + 64 * 300) >>> 9", v.im, -263);
+    v = pcf_vector(z1, z2, 1, 1, 1);
+    check("c.re", v.re, 150);
+    check("c.im", v.im, -150);
+
+    // Gates of opposite sign: |a| + |b| with c = 0; one gate alone gives no PCF
+    z1 = '{re: 2000, im: 0};
+    z2 = '{re: -2000, im: 0};
+    mag = longint'(magnitude('{re: 1000, im: 0}));
+    check("R of opposite gates, kappa 0", pcf_combination(z1, z2, 8'd0), 2 * mag);
+    check("q of opposite gates", pcf_energy_term(z1, z2), 2 * longint'(magnitude(z1)));
+    z2 = '{re: 0, im: 0};
+    check("R of one gate", pcf_combination(z1, z2, 8'd0), 0);
+    r = longint'(magnitude('{re: 500, im: 0})) + mag - ((384 * mag) >> 8);
+    check("R of one gate, kappa 128", pcf_combination(z1, z2, 8'd128), r < 0 ? 0 : r);
+    check("q of one gate", pcf_energy_term(z1, z2), 0);
+  endtask
+
+  // Check the sweep of a channel without signal: steps, skips, restart and failure
+  task automatic check_recovery_steps();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    longint want_steps[15];
+    bit want_recovery[15];
+    $display("lp_model_selftest: recovery sweep");
+    lp = new(64);
+    write_bank(lp, 5, 1'b0, 20000);
+    lp.cfg_write(5, 1'b0, CH_MODE / 4, 32'h21);
+    lp.cfg_write(5, 1'b0, CFG_WORDS + MON_REC0 / 4, {4'd2, 4'd1, 8'd3, 16'h8000});
+    lp.cfg_write(5, 1'b0, CFG_WORDS + MON_REC1 / 4, {8'd0, 8'd10, 8'd10, 8'd2});
+    lp.session(5, 8'd1, 1'b1, 4'd0);
+
+    // Wait 2, step -1.5, skip, dwell, +0.5, skip, dwell, +0.5, skip, dwell (fail),
+    // -0.5, -0.5 back to the first offset, dwell, +0.5, skip, dwell, +0.5, skip, dwell (fail)
+    want_steps = '{0, -64'sd6442450944, 0, 64'sd2147483648, 0, 64'sd2147483648, 0,
+                   -64'sd2147483648, -64'sd2147483648, 0, 64'sd2147483648, 0, 64'sd2147483648,
+                   0, 0};
+    want_recovery = '{0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+    for (int k = 0; k < 15; k++) begin
+      lp.process(make_dump(5, 1, 0, 0, 0, 0, 0, 0, 0, 2048, 60 * 512 * 256, 0),
+                 has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("sweep dump %0d code step", k + 1), upd.code_step, want_steps[k]);
+      check($sformatf("sweep dump %0d recovery", k + 1), stat.recovery, want_recovery[k]);
+      check($sformatf("sweep dump %0d failed", k + 1), stat.failed, k == 14);
+    end
   endtask
 
   initial begin
@@ -251,6 +319,9 @@ module tb_lp_model_selftest;
     rec.gen = 0;
     lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
     check("pilot flag from the marker's generation", mrec.flags[FLAG_PILOT], 1);
+
+    check_boc_arithmetic();
+    check_recovery_steps();
 
     $display("lp_model_selftest: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0) begin

@@ -11,12 +11,37 @@ package spt_lp_model_pkg;
   localparam int unsigned LPW_MON1 = CH_MON1 / 4;
   localparam int unsigned LPW_COEF_TRACK = CH_COEF_TRACK / 4;
   localparam int unsigned LPW_COEF_WIDE = CH_COEF_WIDE / 4;
+  localparam int unsigned LPW_KAPPA = CH_KAPPA / 4;
+  localparam int unsigned LPW_MON2 = CFG_WORDS;
+  localparam int unsigned LPW_REC0 = CFG_WORDS + 1;
+  localparam int unsigned LPW_REC1 = CFG_WORDS + 2;
 
   localparam longint unsigned CN0_SAMPLE_RATE = 38400000;
   localparam int CN0_SCALE = 771;
   localparam int unsigned COUNT_MAX = 255;
 
-  typedef logic [CFG_WORDS-1:0][31:0] lp_bank_t;
+  // First recovery offset, -1.5 chips in chips times 2^32
+  localparam longint REC_FIRST_OFFSET = -64'sd6442450944;
+
+  typedef logic [CFG_WORDS_ALL-1:0][31:0] lp_bank_t;
+
+  // Where a sine-BOC channel stands in its recovery sequence
+  typedef enum int {
+    REC_TRACK,
+    REC_STEP_SKIP,
+    REC_DWELL,
+    REC_MOVE_SKIP1,
+    REC_MOVE_SKIP2
+  } rec_phase_e;
+
+  // What started a recovery
+  typedef enum int {
+    TRIGGER_NONE,
+    TRIGGER_WAIT,
+    TRIGGER_LOST,
+    TRIGGER_ENERGY,
+    TRIGGER_WATCHDOG
+  } rec_trigger_e;
 
   // Intermediate values of the last processed dump, for messages
   typedef struct {
@@ -36,6 +61,18 @@ package spt_lp_model_pkg;
     longint                     w1;
     longint                     w2;
     longint                     dll;
+    logic [31:0]                pcf_early;
+    logic [31:0]                pcf_late;
+    logic [7:0]                 kappa;
+    longint                     energy;
+    longint                     energy_avg;
+    bit                         energy_pass;
+    bit                         side_high;
+    int unsigned                side_count;
+    bit                         reported;
+    rec_phase_e                 phase;
+    rec_trigger_e               trigger;
+    logic signed [33:0]         code_step;
   } lp_trace_t;
 
   // Vectoring CORDIC: magnitude (gain 1.6468) and angle in cycles times 2^16
@@ -126,6 +163,45 @@ package spt_lp_model_pkg;
     return product << word.shift;
   endfunction
 
+  // PCF vectors of one replica pair: a = (k z1 + 256 z2) >>> 9, b = (256 z1 + k z2) >>> 9,
+  // c = (z1 + z2) >>> 1, per part
+  function automatic cacc_t pcf_vector(input cacc_t z1, input cacc_t z2, input int w1, input int w2,
+                                       input int shift);
+    cacc_t v;
+    v.re = ACC_W'((longint'(z1.re) * w1 + longint'(z2.re) * w2) >>> shift);
+    v.im = ACC_W'((longint'(z1.im) * w1 + longint'(z2.im) * w2) >>> shift);
+    return v;
+  endfunction
+
+  function automatic logic [MAG_W-1:0] magnitude(input cacc_t v);
+    logic [MAG_W-1:0] mag;
+    logic signed [ANGLE_W-1:0] angle;
+    cordic(v.re, v.im, mag, angle);
+    return mag;
+  endfunction
+
+  // R = max(0, |a| + |b| - (((256 + k) |c|) >> 8)) of one replica pair
+  function automatic logic [31:0] pcf_combination(input cacc_t z1, input cacc_t z2,
+                                                  input logic [7:0] k);
+    longint mag_a;
+    longint mag_b;
+    longint mag_c;
+    longint r;
+    mag_a = longint'(magnitude(pcf_vector(z1, z2, int'(k), 256, 9)));
+    mag_b = longint'(magnitude(pcf_vector(z1, z2, 256, int'(k), 9)));
+    mag_c = longint'(magnitude(pcf_vector(z1, z2, 1, 1, 1)));
+    r = mag_a + mag_b - (((256 + longint'(k)) * mag_c) >> 8);
+    return r < 0 ? 32'd0 : 32'(r);
+  endfunction
+
+  // q = max(0, |z1| + |z2| - 2 |c|), the kappa = 0 combination of the energy test
+  function automatic longint pcf_energy_term(input cacc_t z1, input cacc_t z2);
+    longint q;
+    q = longint'(magnitude(z1)) + longint'(magnitude(z2))
+        - 2 * longint'(magnitude(pcf_vector(z1, z2, 1, 1, 1)));
+    return q < 0 ? 0 : q;
+  endfunction
+
   // Per-channel state
   class spt_lp_chan;
     lp_bank_t         bank[2];
@@ -150,6 +226,41 @@ package spt_lp_model_pkg;
     bit                   carrier_lock;
     logic [15:0]          cn0;
     bit                   saturation;
+    bit                   slip;
+
+    // Sine-BOC monitor
+    logic [7:0]           kappa;
+    longint               energy_avg;
+    int unsigned          energy_pass_count;
+    int unsigned          energy_fail_count;
+    bit                   energy_tripped;
+    int unsigned          side_count;
+    bit                   reported;
+    bit                   side_peak;
+    bit                   side_high;
+    int unsigned          lock_run;
+
+    // Recovery sequencer
+    rec_phase_e           phase;
+    bit                   wait_armed;
+    int unsigned          wait_count;
+    int unsigned          offset_index;
+    int unsigned          dwell_index;
+    logic [71:0]          energy_sum;
+    int                   best_index;
+    logic [71:0]          best_energy;
+    logic signed [33:0]   move_rest;
+    bit                   move_ends_recovery;
+    int unsigned          failed_sweeps;
+    int unsigned          unlocked_recoveries;
+    bit                   failed;
+
+    // Held measurement record
+    bit                   held;
+    meas_rec_t            held_rec;
+    int unsigned          held_left;
+    bit                   held_lock;
+    bit                   held_side;
 
     function new();
       bank[0] = '0;
@@ -172,21 +283,65 @@ package spt_lp_model_pkg;
       carrier_lock = 1'b0;
       cn0 = '0;
       saturation = 1'b0;
+      slip = 1'b0;
+      kappa = '0;
+      held = 1'b0;
+      held_rec = '0;
+      clear_boc();
+    endfunction
+
+    // Monitor tests and recovery of a new session
+    function void clear_boc();
+      energy_avg = 0;
+      energy_pass_count = 0;
+      energy_fail_count = 0;
+      energy_tripped = 1'b0;
+      side_count = 0;
+      reported = 1'b0;
+      side_peak = 1'b0;
+      side_high = 1'b0;
+      lock_run = 0;
+      phase = REC_TRACK;
+      wait_armed = 1'b0;
+      wait_count = 0;
+      offset_index = 0;
+      dwell_index = 0;
+      energy_sum = '0;
+      best_index = -1;
+      best_energy = '0;
+      move_rest = '0;
+      move_ends_recovery = 1'b0;
+      failed_sweeps = 0;
+      unlocked_recoveries = 0;
+      failed = 1'b0;
     endfunction
   endclass
 
   // One object models the loop processor of the whole block:
   //   spt_lp_model lp = new(64);
-  //   lp.cfg_write(channel, bank, word, data)  word 0..22 (register offset / 4) of a bank
+  //   lp.cfg_write(channel, bank, word, data)  word 0..25 of a bank (23..25 are MON2, REC0, REC1)
   //   lp.session(channel, tag, running, gen)   session event from the registers
   //   lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec)
   // Calls act in the order they are made, and only the order of one channel's
   // calls matters. A record of a stale session or an idle channel gives no output.
+  // Records released by a session event, and any beyond the first of one
+  // process call, wait in `released` in output order.
   // Record loss is left 0, because the stream unit sets it.
   class spt_lp_model;
     int num_channels;
     spt_lp_chan chan[];
     lp_trace_t last;
+    meas_rec_t released[$];
+    bit vevl_enable;
+
+    // Counts of recovery events, for coverage
+    int triggers[TRIGGER_WATCHDOG + 1];
+    int sweeps_failed;
+    int returns;
+    int failures_by_sweeps;
+    int failures_by_relock;
+    int releases_window;
+    int releases_early;
 
     // A new session clears the lock counters, locks, C/N0 and the saturation
     // bit. Clearing either can be switched off to diagnose a mismatch.
@@ -195,6 +350,14 @@ package spt_lp_model_pkg;
 
     function new(int channels = 64);
       num_channels = channels;
+      vevl_enable = 1'b1;
+      foreach (triggers[i]) triggers[i] = 0;
+      sweeps_failed = 0;
+      returns = 0;
+      failures_by_sweeps = 0;
+      failures_by_relock = 0;
+      releases_window = 0;
+      releases_early = 0;
       session_clears_monitor = 1'b1;
       session_clears_saturation = 1'b1;
       reset();
@@ -204,11 +367,12 @@ package spt_lp_model_pkg;
     function void reset();
       chan = new[num_channels];
       foreach (chan[c]) chan[c] = new();
+      released.delete();
     endfunction
 
-    // Configuration word 0..22 (register offset 0x00..0x58 / 4) of a bank
+    // Configuration word 0..25 of a bank
     function void cfg_write(int channel, bit bank, int word, logic [31:0] data);
-      if (channel < 0 || channel >= num_channels || word < 0 || word >= CFG_WORDS) begin
+      if (channel < 0 || channel >= num_channels || word < 0 || word >= CFG_WORDS_ALL) begin
         $error("spt_lp_model: cfg_write out of range (channel %0d word %0d)", channel, word);
         return;
       end
@@ -223,8 +387,10 @@ package spt_lp_model_pkg;
     function void session(int channel, logic [SESSION_W-1:0] tag, bit running,
                           logic [GEN_W-1:0] gen);
       spt_lp_chan ch = chan[channel];
+      if (ch.held) release_held(ch, 1'b1);
       if (tag != ch.tag || (running && !ch.running)) begin
         ch.first = 1'b1;
+        ch.clear_boc();
         if (session_clears_monitor) begin
           ch.code_present_count = 0;
           ch.code_absent_count = 0;
@@ -247,7 +413,12 @@ package spt_lp_model_pkg;
       return ch.running && rec.session == ch.tag;
     endfunction
 
+    // Code lock as reported: presence alone for BPSK-R, with both monitor tests for sine-BOC
     function bit code_lock(int channel);
+      return chan[channel].reported;
+    endfunction
+
+    function bit presence_lock(int channel);
       return chan[channel].code_lock;
     endfunction
 
@@ -259,11 +430,24 @@ package spt_lp_model_pkg;
       return chan[channel].cn0;
     endfunction
 
+    function logic [7:0] kappa(int channel);
+      return chan[channel].kappa;
+    endfunction
+
+    function bit in_recovery(int channel);
+      return chan[channel].phase != REC_TRACK;
+    endfunction
+
+    function bit held_record(int channel);
+      return chan[channel].held;
+    endfunction
+
     // Process one record from an engine
     function void process(input dump_rec_t rec,
                           output bit has_upd, output nco_upd_t upd,
                           output bit has_stat, output lp_status_t stat,
                           output bit has_rec, output meas_rec_t mrec);
+      int first_new;
       has_upd = 1'b0;
       has_stat = 1'b0;
       has_rec = 1'b0;
@@ -275,20 +459,44 @@ package spt_lp_model_pkg;
         return;
       end
       if (!accepts(rec)) return;
+      first_new = released.size();
       if (rec.kind == REC_DUMP) begin
         process_dump(rec, upd, stat);
         has_upd = 1'b1;
         has_stat = 1'b1;
       end else begin
-        complete_marker(rec, mrec);
+        complete_marker(rec);
+      end
+
+      // The first new record goes out here, later ones stay queued behind it
+      if (released.size() > first_new) begin
         has_rec = 1'b1;
+        mrec = released[first_new];
+        released.delete(first_new);
       end
     endfunction
 
+    // Write out a held sine-BOC record; early release sets the side-peak flag
+    function void release_held(spt_lp_chan ch, bit early);
+      meas_rec_t mrec;
+      mrec = ch.held_rec;
+      mrec.flags[FLAG_CODE_LOCK] = ch.held_lock;
+      mrec.flags[FLAG_SIDE_PEAK] = ch.held_side | early;
+      released.push_back(mrec);
+      ch.held = 1'b0;
+      if (early) releases_early++;
+      else releases_window++;
+    endfunction
+
     // Measurement record from a marker and the monitor state as it stands
-    function void complete_marker(input dump_rec_t rec, output meas_rec_t mrec);
+    function void complete_marker(input dump_rec_t rec);
       spt_lp_chan ch = chan[rec.channel];
       lp_bank_t cfg = ch.bank[rec.gen[0]];
+      meas_rec_t mrec;
+      bit boc;
+      logic [7:0] window;
+      boc = cfg[LPW_MODE][0];
+      window = cfg[LPW_MON1][23:16];
       mrec = '0;
       mrec.channel = rec.channel;
       mrec.session = rec.session;
@@ -303,11 +511,32 @@ package spt_lp_model_pkg;
       mrec.code_rate = rec.code_rate;
       mrec.corr_count = rec.corr_count;
       mrec.cn0 = ch.cn0;
-      mrec.flags[FLAG_CODE_LOCK] = ch.code_lock;
+      mrec.flags[FLAG_CODE_LOCK] = boc ? ch.reported : ch.code_lock;
       mrec.flags[FLAG_CARRIER_LOCK] = ch.carrier_lock;
+      mrec.flags[FLAG_CYCLE_SLIP] = ch.slip;
       mrec.flags[FLAG_SATURATION] = ch.saturation;
       mrec.flags[FLAG_PILOT] = cfg[LPW_MODE][1];
       ch.saturation = 1'b0;
+      ch.slip = 1'b0;
+      if (!boc) begin
+        released.push_back(mrec);
+        return;
+      end
+
+      // Sine-BOC: hold the record for the window of dumps behind it
+      mrec.flags[FLAG_SIDE_PEAK] = ch.side_peak;
+      mrec.flags[FLAG_RECOVERY] = ch.phase != REC_TRACK;
+      mrec.flags[15:8] = ch.kappa;
+      if (ch.held) release_held(ch, 1'b1);
+      if (window == 0) begin
+        released.push_back(mrec);
+        return;
+      end
+      ch.held = 1'b1;
+      ch.held_rec = mrec;
+      ch.held_left = window;
+      ch.held_lock = 1'b1;
+      ch.held_side = 1'b0;
     endfunction
 
     // Discriminators, monitor, filters and the NCO update of one dump
@@ -325,6 +554,7 @@ package spt_lp_model_pkg;
       logic signed [15:0] pe;
       logic signed [15:0] fe;
       logic signed [15:0] theta_diff;
+      bit boc;
       bit pilot;
       logic [3:0] avg_shift;
       logic [7:0] sig_thr;
@@ -336,6 +566,8 @@ package spt_lp_model_pkg;
       logic signed [79:0] lhs;
       logic signed [79:0] rhs;
       bit present;
+      bit lock_before;
+      bit carrier_before;
       logic [23:0] pe_abs;
       logic signed [24:0] pli_diff;
       bit phase_good;
@@ -348,21 +580,40 @@ package spt_lp_model_pkg;
       logic [31:0] rate;
       logic signed [47:0] aid_product;
       longint dll_sum;
+      logic [31:0] pcf_e;
+      logic [31:0] pcf_l;
+      longint energy;
+      bit energy_pass;
+      bit energy_trip;
+      bit watchdog_trip;
+      bit started;
+      bit recovering;
+      logic signed [33:0] step;
 
+      boc = cfg[LPW_MODE][0];
       pilot = cfg[LPW_MODE][1];
       sig_thr = cfg[LPW_MON0][7:0];
       avg_shift = cfg[LPW_MON0][11:8];
       lock_on = cfg[LPW_MON0][23:16];
       lock_off = cfg[LPW_MON0][31:24];
       pli_thr = cfg[LPW_MON1][15:0];
+      if (boc && ch.first) ch.kappa = cfg[LPW_KAPPA][7:0];
 
       // Magnitudes and angle
       cordic(rec.acc[CORR_E1].re, rec.acc[CORR_E1].im, mag_e, angle_e);
       cordic(rec.acc[CORR_L1].re, rec.acc[CORR_L1].im, mag_l, angle_l);
       cordic(rec.acc[CORR_P].re, rec.acc[CORR_P].im, mag_p, theta);
 
-      // Code discriminator
-      disc = code_disc(mag_e, mag_l);
+      // Code discriminator, from the PCF combinations for sine-BOC
+      pcf_e = '0;
+      pcf_l = '0;
+      if (boc) begin
+        pcf_e = pcf_combination(rec.acc[CORR_E1], rec.acc[CORR_E2], ch.kappa);
+        pcf_l = pcf_combination(rec.acc[CORR_L1], rec.acc[CORR_L2], ch.kappa);
+        disc = code_disc(MAG_W'(pcf_e), MAG_W'(pcf_l));
+      end else begin
+        disc = code_disc(mag_e, mag_l);
+      end
 
       // Carrier discriminators
       pe = pilot ? theta : costas_fold(theta);
@@ -374,16 +625,18 @@ package spt_lp_model_pkg;
       end
       ch.theta_prev = theta;
 
-      // Prompt power and noise floor
+      // Prompt power and noise floor; a recovery reseeds the average at its first dwell dump
       pw = longint'(mag_p) * longint'(mag_p);
       nf = (longint'(rec.nsamp) * longint'(rec.power_ref) * NOISE_GAIN) >> NOISE_SHIFT;
-      if (ch.first) ch.prompt_avg = longint'(pw);
+      if (ch.first || (boc && ch.phase == REC_DWELL && ch.dwell_index == 0))
+        ch.prompt_avg = longint'(pw);
       else ch.prompt_avg = ch.prompt_avg + ((longint'(pw) - ch.prompt_avg) >>> avg_shift);
 
       // Signal presence and code lock
       lhs = 80'(ch.prompt_avg) * 16;
       rhs = 80'(sig_thr) * 80'(nf);
       present = lhs > rhs;
+      lock_before = ch.code_lock;
       if (present) begin
         ch.code_absent_count = 0;
         if (ch.code_present_count < COUNT_MAX) ch.code_present_count++;
@@ -395,6 +648,7 @@ package spt_lp_model_pkg;
       end
 
       // Phase-lock indicator and carrier lock
+      carrier_before = ch.carrier_lock;
       pe_abs = 24'(pe < 0 ? -int'(pe) : int'(pe)) << 8;
       if (ch.first) begin
         ch.pli = pe_abs;
@@ -427,11 +681,30 @@ package spt_lp_model_pkg;
         ch.cn0 = 16'(cn0_wide);
       end
 
-      // Saturation since the previous record
+      // Saturation and cycle slips since the previous record
       if (rec.sat != '0) ch.saturation = 1'b1;
+      if (carrier_before && (pe < 0 ? -int'(pe) : int'(pe)) >= (int'(cfg[LPW_MON2][31:24]) << 8))
+        ch.slip = 1'b1;
 
-      // Loop filters with the set chosen by carrier lock
-      coef_base = ch.carrier_lock ? LPW_COEF_TRACK : LPW_COEF_WIDE;
+      // Sine-BOC monitor tests, reported lock and recovery
+      last.trigger = TRIGGER_NONE;
+      energy = 0;
+      energy_pass = 1'b0;
+      energy_trip = 1'b0;
+      watchdog_trip = 1'b0;
+      started = 1'b0;
+      step = '0;
+      recovering = 1'b0;
+      if (boc) begin
+        monitor_boc(ch, cfg, rec, mag_p, energy, energy_pass, energy_trip, watchdog_trip);
+        sequence_recovery(ch, cfg, present, lock_before, energy_trip, watchdog_trip, energy,
+                          started, recovering, step);
+      end else begin
+        ch.reported = ch.code_lock;
+      end
+
+      // Loop filters with the set chosen by carrier lock, or the wide set in recovery
+      coef_base = (ch.carrier_lock && !recovering) ? LPW_COEF_TRACK : LPW_COEF_WIDE;
       if (ch.first) begin
         ch.w1 = longint'(rec.carrier_rate) <<< 24;
         ch.w2 = 0;
@@ -444,9 +717,22 @@ package spt_lp_model_pkg;
       crate = 32'((ch.w1 + coef_term(cfg[coef_base + int'(COEF_PLL_K1)], pe)) >>> 24);
       aid_product = 48'(longint'(crate) * longint'(cfg[LPW_AID][15:0]));
       aid = 32'(aid_product >>> 24);
-      ch.dll = ch.dll + coef_term(cfg[coef_base + int'(COEF_DLL_K2)], disc);
-      dll_sum = ch.dll + coef_term(cfg[coef_base + int'(COEF_DLL_K1)], disc);
-      rate = cfg[LPW_CODE_NOMINAL] + aid + 32'(dll_sum >>> 24);
+      if (recovering) begin
+        rate = cfg[LPW_CODE_NOMINAL] + aid;
+      end else begin
+        ch.dll = ch.dll + coef_term(cfg[coef_base + int'(COEF_DLL_K2)], disc);
+        dll_sum = ch.dll + coef_term(cfg[coef_base + int'(COEF_DLL_K1)], disc);
+        rate = cfg[LPW_CODE_NOMINAL] + aid + 32'(dll_sum >>> 24);
+      end
+
+      // Kappa back to pull-in at a recovery start, else ramp on reported lock held RAMP_HOLD dumps
+      if (started) begin
+        ch.kappa = cfg[LPW_KAPPA][7:0];
+      end else if (boc && ch.reported && ch.lock_run >= int'(cfg[LPW_REC1][23:16])) begin
+        if (int'(ch.kappa) + int'(cfg[LPW_KAPPA][23:16]) < int'(cfg[LPW_KAPPA][15:8]))
+          ch.kappa = ch.kappa + cfg[LPW_KAPPA][23:16];
+        else ch.kappa = cfg[LPW_KAPPA][15:8];
+      end
 
       // Trace for messages
       last.mag_early = mag_e;
@@ -461,11 +747,30 @@ package spt_lp_model_pkg;
       last.pli = ch.pli;
       last.present = present;
       last.first = ch.first;
-      last.tracking_set = ch.carrier_lock;
+      last.tracking_set = coef_base == LPW_COEF_TRACK;
       last.w1 = ch.w1;
       last.w2 = ch.w2;
       last.dll = ch.dll;
+      last.pcf_early = pcf_e;
+      last.pcf_late = pcf_l;
+      last.kappa = ch.kappa;
+      last.energy = energy;
+      last.energy_avg = ch.energy_avg;
+      last.energy_pass = energy_pass;
+      last.side_high = ch.side_high;
+      last.side_count = ch.side_count;
+      last.reported = ch.reported;
+      last.phase = ch.phase;
+      last.code_step = step;
       ch.first = 1'b0;
+
+      // A held record counts this dump, and goes out after WINDOW of them
+      if (boc && ch.held) begin
+        ch.held_lock &= ch.reported;
+        ch.held_side |= ch.side_peak;
+        ch.held_left--;
+        if (ch.held_left == 0) release_held(ch, 1'b0);
+      end
 
       // NCO update two blocks after the epoch sample
       upd = '0;
@@ -474,25 +779,234 @@ package spt_lp_model_pkg;
       upd.apply_block = rec.sample[SAMPLE_TAG_W-1:OFFSET_W] + 32'd2;
       upd.code_rate = rate;
       upd.carrier_rate = crate;
-      upd.code_step = '0;
+      upd.code_step = step;
 
       // Status to the registers
       stat = '0;
       stat.channel = rec.channel;
       stat.session = rec.session;
       stat.gen = rec.gen;
-      stat.code_lock = ch.code_lock;
+      stat.code_lock = ch.reported;
       stat.carrier_lock = ch.carrier_lock;
+      stat.side_peak = boc && ch.side_peak;
+      stat.recovery = ch.phase != REC_TRACK;
+      stat.failed = ch.failed;
       stat.cn0 = ch.cn0;
+    endfunction
+
+    // Energy test, side-peak watchdog, reported lock and the side-peak flag of one dump
+    function void monitor_boc(spt_lp_chan ch, lp_bank_t cfg, dump_rec_t rec,
+                              logic [MAG_W-1:0] mag_p, output longint energy,
+                              output bit energy_pass, output bit energy_trip,
+                              output bit watchdog_trip);
+      longint q_early;
+      longint q_late;
+      logic [7:0] lock_on;
+      logic [7:0] lock_off;
+      logic [3:0] avg_shift;
+      logic signed [79:0] lhs;
+      logic signed [79:0] rhs;
+      longint side;
+      bit side_high;
+      int unsigned fail_before;
+      int unsigned side_before;
+      bit energy_clean;
+      bit watchdog_clean;
+      lock_on = cfg[LPW_MON0][23:16];
+      lock_off = cfg[LPW_MON0][31:24];
+      avg_shift = cfg[LPW_MON0][11:8];
+
+      // PCF energy and its average
+      q_early = pcf_energy_term(rec.acc[CORR_E1], rec.acc[CORR_E2]);
+      q_late = pcf_energy_term(rec.acc[CORR_L1], rec.acc[CORR_L2]);
+      energy = q_early * q_early + q_late * q_late;
+      if (ch.first) ch.energy_avg = energy;
+      else ch.energy_avg = ch.energy_avg + ((energy - ch.energy_avg) >>> avg_shift);
+      lhs = 80'(ch.energy_avg) * 16;
+      rhs = 80'(cfg[LPW_MON2][7:0]) * 80'(ch.prompt_avg);
+      energy_pass = lhs >= rhs;
+
+      // Passing and failing counts, like code lock
+      fail_before = ch.energy_fail_count;
+      if (energy_pass) begin
+        ch.energy_fail_count = 0;
+        if (ch.energy_pass_count < COUNT_MAX) ch.energy_pass_count++;
+        if (ch.energy_pass_count >= lock_on) ch.energy_tripped = 1'b0;
+      end else begin
+        ch.energy_pass_count = 0;
+        if (ch.energy_fail_count < COUNT_MAX) ch.energy_fail_count++;
+        if (ch.energy_fail_count >= lock_off) ch.energy_tripped = 1'b1;
+      end
+      energy_clean = !ch.energy_tripped && energy_pass;
+      energy_trip = fail_before < int'(lock_off) && ch.energy_fail_count >= int'(lock_off);
+
+      // Watchdog on the larger of VE and VL against P
+      side_high = 1'b0;
+      side_before = ch.side_count;
+      if (vevl_enable) begin
+        side = longint'(magnitude(rec.acc[CORR_VE]));
+        if (longint'(magnitude(rec.acc[CORR_VL])) > side) side = longint'(magnitude(rec.acc[CORR_VL]));
+        side_high = 16 * side > longint'(cfg[LPW_MON2][15:8]) * longint'(mag_p);
+        if (side_high) begin
+          if (ch.side_count < COUNT_MAX) ch.side_count++;
+        end else if (ch.side_count > 0) begin
+          ch.side_count--;
+        end
+      end
+      watchdog_clean = ch.side_count == 0;
+      watchdog_trip = side_before < int'(cfg[LPW_MON2][23:16])
+                      && ch.side_count >= int'(cfg[LPW_MON2][23:16]);
+      ch.side_high = side_high;
+
+      ch.reported = ch.code_lock && energy_clean && watchdog_clean;
+      ch.side_peak = !energy_clean || !watchdog_clean;
+      if (ch.reported) begin
+        if (ch.lock_run < COUNT_MAX) ch.lock_run++;
+      end else begin
+        ch.lock_run = 0;
+      end
+    endfunction
+
+    // Recovery triggers and the sweep of one dump; gives the dump's code step
+    function void sequence_recovery(spt_lp_chan ch, lp_bank_t cfg, bit present, bit lock_before,
+                                    bit energy_trip, bit watchdog_trip, longint energy,
+                                    output bit started, output bit recovering,
+                                    output logic signed [33:0] step);
+      logic [15:0] rec_step;
+      int unsigned count;
+      int unsigned dwell;
+      int unsigned max_fail;
+      bit wait_over;
+      longint distance;
+      rec_step = cfg[LPW_REC0][15:0];
+      count = cfg[LPW_REC0][23:16];
+      dwell = cfg[LPW_REC0][27:24];
+      max_fail = cfg[LPW_REC0][31:28];
+
+      // The specification leaves DWELL = 0 open; it is taken as one dump
+      if (dwell == 0) dwell = 1;
+      step = '0;
+      started = 1'b0;
+      recovering = ch.phase != REC_TRACK;
+      last.trigger = TRIGGER_NONE;
+
+      case (ch.phase)
+        REC_TRACK: begin
+          // Wait for the first reported lock after a session start or a recovery
+          if (ch.first) begin
+            ch.wait_armed = 1'b1;
+            ch.wait_count = 0;
+          end
+          wait_over = 1'b0;
+          if (ch.wait_armed) begin
+            ch.wait_count++;
+            if (ch.reported) ch.wait_armed = 1'b0;
+            else if (ch.wait_count >= int'(cfg[LPW_REC1][7:0])) wait_over = 1'b1;
+          end
+
+          // Start on a missed lock, a lost lock or a trip
+          if (wait_over) last.trigger = TRIGGER_WAIT;
+          else if (lock_before && !ch.code_lock) last.trigger = TRIGGER_LOST;
+          else if (energy_trip) last.trigger = TRIGGER_ENERGY;
+          else if (watchdog_trip) last.trigger = TRIGGER_WATCHDOG;
+          if (last.trigger != TRIGGER_NONE) begin
+            triggers[int'(last.trigger)]++;
+            ch.phase = REC_STEP_SKIP;
+            ch.wait_armed = 1'b0;
+            ch.offset_index = 0;
+            ch.best_index = -1;
+            ch.best_energy = '0;
+            step = 34'(REC_FIRST_OFFSET);
+            started = 1'b1;
+            recovering = 1'b1;
+          end else if (ch.reported && ch.lock_run >= int'(cfg[LPW_REC1][15:8])) begin
+            ch.unlocked_recoveries = 0;
+          end
+        end
+
+        REC_STEP_SKIP: begin
+          ch.phase = REC_DWELL;
+          ch.dwell_index = 0;
+          ch.energy_sum = '0;
+        end
+
+        REC_DWELL: begin
+          ch.energy_sum = ch.energy_sum + 72'(energy);
+          ch.dwell_index++;
+          if (ch.dwell_index >= dwell) begin
+            if (present && (ch.best_index < 0 || ch.energy_sum > ch.best_energy)) begin
+              ch.best_index = int'(ch.offset_index);
+              ch.best_energy = ch.energy_sum;
+            end
+            if (ch.offset_index + 1 < count) begin
+              ch.offset_index++;
+              step = 34'(longint'(rec_step) << 16);
+              ch.phase = REC_STEP_SKIP;
+            end else if (ch.best_index >= 0) begin
+              ch.failed_sweeps = 0;
+              returns++;
+              distance = (longint'(ch.best_index) - longint'(ch.offset_index)) * (longint'(rec_step) << 16);
+              step = 34'(distance >>> 1);
+              ch.move_rest = 34'(distance - (distance >>> 1));
+              ch.move_ends_recovery = 1'b1;
+              ch.phase = REC_MOVE_SKIP1;
+            end else begin
+              ch.failed_sweeps++;
+              sweeps_failed++;
+              if (ch.failed_sweeps >= max_fail) begin
+                ch.failed = 1'b1;
+                failures_by_sweeps++;
+              end else begin
+                // Back to the first offset for the next sweep, in two updates like the return
+                distance = -longint'(ch.offset_index) * (longint'(rec_step) << 16);
+                step = 34'(distance >>> 1);
+                ch.move_rest = 34'(distance - (distance >>> 1));
+                ch.move_ends_recovery = 1'b0;
+                ch.offset_index = 0;
+                ch.best_index = -1;
+                ch.best_energy = '0;
+                ch.phase = REC_MOVE_SKIP1;
+              end
+            end
+          end
+        end
+
+        REC_MOVE_SKIP1: begin
+          step = ch.move_rest;
+          ch.phase = REC_MOVE_SKIP2;
+        end
+
+        default: begin
+          if (ch.move_ends_recovery) begin
+            ch.phase = REC_TRACK;
+            ch.wait_armed = 1'b1;
+            ch.wait_count = 0;
+            ch.unlocked_recoveries++;
+            if (ch.unlocked_recoveries >= max_fail) begin
+              ch.failed = 1'b1;
+              failures_by_relock++;
+            end
+          end else begin
+            ch.phase = REC_DWELL;
+            ch.dwell_index = 0;
+            ch.energy_sum = '0;
+          end
+        end
+      endcase
     endfunction
 
     function string trace_string();
       return $sformatf({"E=%0d L=%0d P=%0d theta=%0d D=%0d pe=%0d fe=%0d nf=%0d pp=%0d ",
-                        "pli=%0d present=%0b first=%0b track=%0b w1=%0d w2=%0d dll=%0d"},
+                        "pli=%0d present=%0b first=%0b track=%0b w1=%0d w2=%0d dll=%0d ",
+                        "RE=%0d RL=%0d k=%0d energy=%0d pa=%0d pass=%0b side=%0b w=%0d ",
+                        "reported=%0b phase=%s step=%0d"},
                        last.mag_early, last.mag_late, last.mag_prompt, last.theta,
                        last.disc_code, last.phase_err, last.freq_err, last.noise_floor,
                        last.prompt_avg, last.pli, last.present, last.first,
-                       last.tracking_set, last.w1, last.w2, last.dll);
+                       last.tracking_set, last.w1, last.w2, last.dll, last.pcf_early,
+                       last.pcf_late, last.kappa, last.energy, last.energy_avg,
+                       last.energy_pass, last.side_high, last.side_count, last.reported,
+                       last.phase.name(), last.code_step);
     endfunction
   endclass
 
