@@ -35,6 +35,11 @@ package spt_model_pkg;
   localparam int unsigned NUM_CHANNELS = 64;
   localparam int unsigned CODE_WINDOW_WORDS = 512;
   localparam int unsigned CHAN_WORDS = 32;
+  localparam int unsigned MON_BASE = MON_WINDOW_BASE;
+  localparam int unsigned MON_STRIDE = MON_WINDOW_SIZE;
+  localparam int unsigned MON_WORDS = CFG_WORDS_ALL - CFG_WORDS;
+  // Shadow words: the channel window, then the monitor window
+  localparam int unsigned SHADOW_WORDS = CHAN_WORDS + MON_WORDS;
 
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
@@ -71,7 +76,19 @@ package spt_model_pkg;
   localparam int unsigned W_HO_COUNTS = CH_HO_COUNTS / 4;
   localparam int unsigned W_COMMAND = CH_COMMAND / 4;
 
+  // Loop-processor numbers of the monitor-window words
+  localparam int unsigned W_MON2 = CFG_WORDS + MON_MON2 / 4;
+  localparam int unsigned W_REC0 = CFG_WORDS + MON_REC0 / 4;
+  localparam int unsigned W_REC1 = CFG_WORDS + MON_REC1 / 4;
+
   typedef logic [REC_BEATS-1:0][63:0] rec_beats_t;
+
+  // Lock status of a channel before and after one of its dumps
+  typedef struct {
+    logic [SAMPLE_TAG_W-1:0] sample;
+    lp_status_t              previous;
+    lp_status_t              current;
+  } stat_entry_t;
 
   // Expected result of a register read; mask marks the bits the model knows
   typedef struct {
@@ -84,6 +101,21 @@ package spt_model_pkg;
   // Register address helpers
   function automatic logic [19:0] chan_addr(int unsigned channel, int unsigned offset);
     return 20'(CHAN_BASE + channel * CHAN_STRIDE + offset);
+  endfunction
+
+  function automatic logic [19:0] mon_addr(int unsigned channel, int unsigned offset);
+    return 20'(MON_BASE + channel * MON_STRIDE + offset);
+  endfunction
+
+  // Address of loop-processor configuration word w (0 to 25)
+  function automatic logic [19:0] cfg_addr(int unsigned channel, int unsigned w);
+    if (w < CFG_WORDS) return chan_addr(channel, 4 * w);
+    return mon_addr(channel, 4 * (w - CFG_WORDS));
+  endfunction
+
+  // Shadow index of loop-processor configuration word w
+  function automatic int unsigned shadow_index(int unsigned w);
+    return w < CFG_WORDS ? w : CHAN_WORDS + w - CFG_WORDS;
   endfunction
 
   function automatic logic [19:0] code_addr(int unsigned channel, int unsigned word);
@@ -226,12 +258,12 @@ package spt_model_pkg;
     logic [11:0] refusal;
 
     // Channel words, with written and bad-parity marks
-    logic [31:0] words[NUM_CHANNELS][CHAN_WORDS];
-    bit          word_known[NUM_CHANNELS][CHAN_WORDS];
-    bit          word_bad[NUM_CHANNELS][CHAN_WORDS];
+    logic [31:0] words[NUM_CHANNELS][SHADOW_WORDS];
+    bit          word_known[NUM_CHANNELS][SHADOW_WORDS];
+    bit          word_bad[NUM_CHANNELS][SHADOW_WORDS];
 
     // Channel state behind STATUS
-    logic [31:0]          committed[NUM_CHANNELS][CFG_WORDS];
+    logic [31:0]          committed[NUM_CHANNELS][CFG_WORDS_ALL];
     bit                   has_commit[NUM_CHANNELS];
     logic [GEN_W-1:0]     gen[NUM_CHANNELS];
     logic [SESSION_W-1:0] session[NUM_CHANNELS];
@@ -283,6 +315,10 @@ package spt_model_pkg;
     // Print the loop processor's intermediate values of every dump
     bit trace_lp;
 
+    // Status history of every processed dump, kept when a test asks for it
+    bit          keep_stat_log;
+    stat_entry_t stat_log[NUM_CHANNELS][$];
+
     function new(int unsigned num_engines, bit vevl_enable, bit secondary_enable);
       this.num_engines = num_engines;
       this.vevl_enable = vevl_enable;
@@ -312,7 +348,7 @@ package spt_model_pkg;
       record_drops = '0;
       refusal = '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        for (int w = 0; w < CHAN_WORDS; w++) begin
+        for (int w = 0; w < SHADOW_WORDS; w++) begin
           word_known[c][w] = 1'b0;
           word_bad[c][w] = 1'b0;
           words[c][w] = '0;
@@ -329,6 +365,7 @@ package spt_model_pkg;
         exp_dump[c].delete();
         exp_upd[c].delete();
         exp_rec[c].delete();
+        stat_log[c].delete();
       end
       rec_order.delete();
       code_mem.delete();
@@ -358,7 +395,7 @@ package spt_model_pkg;
     endfunction
 
     // Engine-side configuration of a word set
-    function eng_cfg_t eng_cfg(logic [31:0] w[CFG_WORDS]);
+    function eng_cfg_t eng_cfg(logic [31:0] w[CFG_WORDS_ALL]);
       eng_cfg_t cfg;
       cfg.boc = w[W_MODE][0];
       cfg.boc_m = w[W_MODE][7:4];
@@ -380,9 +417,10 @@ package spt_model_pkg;
 
     // COMMIT checks on the shadow words
     function bit config_ok(int unsigned c);
-      logic [31:0] mode, code, integ, spacing, kappa;
+      logic [31:0] mode, code, integ, spacing, kappa, rec0;
       longint m, code_len, epoch_len, epochs, integ_epochs, sec_len;
       mode = words[c][W_MODE];
+      rec0 = words[c][shadow_index(W_REC0)];
       code = words[c][W_CODE];
       integ = words[c][W_INTEG];
       spacing = words[c][W_SPACING];
@@ -410,6 +448,7 @@ package spt_model_pkg;
           rhs = (128'd1 << 32) * 128'(256 - k);
           if (lhs >= rhs) return 1'b0;
         end
+        if (!recovery_ok(m, kappa[7:0], rec0)) return 1'b0;
       end
       if (running[c]) begin
         if (code != committed[c][W_CODE]) return 1'b0;
@@ -420,13 +459,26 @@ package spt_model_pkg;
       return 1'b1;
     endfunction
 
+    // Sweep rule of a sine-BOC channel: step inside the PCF half-width at the
+    // pull-in kappa, and (COUNT - 1) steps covering 3 chips
+    function bit recovery_ok(longint m, logic [7:0] pull, logic [31:0] rec0);
+      longint k, step, count;
+      k = longint'(pull);
+      step = longint'(rec0[15:0]);
+      count = longint'(rec0[23:16]);
+      if (m * step * (512 - k) >= (longint'(1) << 16) * (256 - k)) return 1'b0;
+      if ((count - 1) * step < 3 * (longint'(1) << 16)) return 1'b0;
+      return 1'b1;
+    endfunction
+
     function void do_commit(int unsigned c);
       bit bad;
       host_cmd_t cmd;
       bad = 1'b0;
-      for (int w = 0; w < CFG_WORDS; w++) begin
-        if (!word_known[c][w]) notes.push_back($sformatf("COMMIT of channel %0d with word %0d unwritten", c, w));
-        bad |= word_bad[c][w];
+      for (int w = 0; w < CFG_WORDS_ALL; w++) begin
+        if (!word_known[c][shadow_index(w)])
+          notes.push_back($sformatf("COMMIT of channel %0d with word %0d unwritten", c, w));
+        bad |= word_bad[c][shadow_index(w)];
       end
       if (busy[c]) begin
         refuse(c, CAUSE_BUSY);
@@ -443,14 +495,14 @@ package spt_model_pkg;
 
       // Accept: new generation to engine and loop processor
       gen[c] = gen[c] + 1'b1;
-      for (int w = 0; w < CFG_WORDS; w++) committed[c][w] = words[c][w];
+      for (int w = 0; w < CFG_WORDS_ALL; w++) committed[c][w] = words[c][shadow_index(w)];
       has_commit[c] = 1'b1;
       cause_known[c] = 1'b0;
       if (running[c]) begin
         busy[c] = 1'b1;
         busy_gen[c] = gen[c];
       end
-      for (int w = 0; w < CFG_WORDS; w++) lp.cfg_write(c, gen[c][0], w, words[c][w]);
+      for (int w = 0; w < CFG_WORDS_ALL; w++) lp.cfg_write(c, gen[c][0], w, committed[c][w]);
       cmd = '0;
       cmd.kind = CMD_CONFIG;
       cmd.slot = SLOT_W'(c % CHANNELS_PER_ENGINE);
@@ -519,6 +571,7 @@ package spt_model_pkg;
       cmd.start_block = start_block;
       if (channel_built(c)) eng[c / CHANNELS_PER_ENGINE].command(cmd);
       lp.session(c, session[c], 1'b1, gen[c]);
+      take_released();
     endfunction
 
     function void do_stop(int unsigned c);
@@ -534,6 +587,7 @@ package spt_model_pkg;
       cmd.gen = gen[c];
       if (channel_built(c)) eng[c / CHANNELS_PER_ENGINE].command(cmd);
       lp.session(c, session[c], 1'b0, gen[c]);
+      take_released();
     endfunction
 
     // Channel stopped by an error
@@ -547,6 +601,7 @@ package spt_model_pkg;
       if (why == CAUSE_PARITY) irq_sticky[IRQ_PARITY] = 1'b1;
       if (why == CAUSE_OVERRUN) irq_sticky[IRQ_OVERRUN] = 1'b1;
       lp.session(c, session[c], 1'b0, gen[c]);
+      take_released();
     endfunction
 
     // Byte-strobe merge
@@ -570,6 +625,9 @@ package spt_model_pkg;
       if (a < CHAN_BASE) return write_global(a, data, strb);
       if (a < CHAN_BASE + NUM_CHANNELS * CHAN_STRIDE) begin
         return write_chan((a - CHAN_BASE) / CHAN_STRIDE, ((a - CHAN_BASE) % CHAN_STRIDE) / 4, data, strb);
+      end
+      if (a >= MON_BASE && a < MON_BASE + NUM_CHANNELS * MON_STRIDE) begin
+        return write_mon((a - MON_BASE) / MON_STRIDE, ((a - MON_BASE) % MON_STRIDE) / 4, data, strb);
       end
       if (a >= CODE_BASE && a < CODE_BASE + NUM_CHANNELS * CODE_STRIDE) begin
         return write_code((a - CODE_BASE) / CODE_STRIDE, ((a - CODE_BASE) % CODE_STRIDE) / 4, data, strb);
@@ -624,11 +682,22 @@ package spt_model_pkg;
         return RESP_OKAY;
       end
       if (w < CFG_WORDS && busy[c]) return RESP_SLVERR;
+      shadow_write(c, w, data, strb);
+      return RESP_OKAY;
+    endfunction
 
-      // Shadow word; an unwritten word merged with a partial strobe stays unknown
-      words[c][w] = merge(words[c][w], data, strb);
-      if (strb == 4'hF) word_known[c][w] = 1'b1;
-      word_bad[c][w] = control[1];
+    // Shadow word; an unwritten word merged with a partial strobe stays unknown
+    function void shadow_write(int unsigned c, int unsigned i, logic [31:0] data, logic [3:0] strb);
+      words[c][i] = merge(words[c][i], data, strb);
+      if (strb == 4'hF) word_known[c][i] = 1'b1;
+      word_bad[c][i] = control[1];
+    endfunction
+
+    // Monitor window: MON2, REC0 and REC1 are configuration words
+    function logic [1:0] write_mon(int unsigned c, int unsigned w, logic [31:0] data, logic [3:0] strb);
+      if (w >= MON_WORDS) return RESP_SLVERR;
+      if (busy[c]) return RESP_SLVERR;
+      shadow_write(c, CHAN_WORDS + w, data, strb);
       return RESP_OKAY;
     endfunction
 
@@ -655,6 +724,8 @@ package spt_model_pkg;
       if (a < CHAN_BASE) return read_global(a);
       if (a < CHAN_BASE + NUM_CHANNELS * CHAN_STRIDE)
         return read_chan((a - CHAN_BASE) / CHAN_STRIDE, ((a - CHAN_BASE) % CHAN_STRIDE) / 4);
+      if (a >= MON_BASE && a < MON_BASE + NUM_CHANNELS * MON_STRIDE)
+        return read_mon((a - MON_BASE) / MON_STRIDE, ((a - MON_BASE) % MON_STRIDE) / 4);
       if (a >= CODE_BASE && a < CODE_BASE + NUM_CHANNELS * CODE_STRIDE)
         return read_code((a - CODE_BASE) / CODE_STRIDE, ((a - CODE_BASE) % CODE_STRIDE) / 4);
       r.resp = RESP_SLVERR;
@@ -744,10 +815,33 @@ package spt_model_pkg;
         if (cause_known[c]) r.mask[7:4] = 4'hF;
         return r;
       end
-      r.data = words[c][w];
-      if (!word_known[c][w]) r.mask = '0;
-      if (!word_known[c][w] || word_bad[c][w]) r.resp_known = 1'b0;
+      return read_shadow(c, w);
+    endfunction
+
+    function read_exp_t read_shadow(int unsigned c, int unsigned i);
+      read_exp_t r;
+      r.data = words[c][i];
+      r.mask = '1;
+      r.resp = RESP_OKAY;
+      r.resp_known = 1'b1;
+      if (!word_known[c][i]) r.mask = '0;
+      if (!word_known[c][i] || word_bad[c][i]) r.resp_known = 1'b0;
       return r;
+    endfunction
+
+    function read_exp_t read_mon(int unsigned c, int unsigned w);
+      read_exp_t r;
+      r.data = '0;
+      r.mask = '1;
+      r.resp = RESP_SLVERR;
+      r.resp_known = 1'b1;
+      if (!channel_built(c)) begin
+        r.mask = '0;
+        r.resp_known = 1'b0;
+        return r;
+      end
+      if (w >= MON_WORDS) return r;
+      return read_shadow(c, CHAN_WORDS + w);
     endfunction
 
     function read_exp_t read_code(int unsigned c, int unsigned j);
@@ -876,13 +970,28 @@ package spt_model_pkg;
         eng[c / CHANNELS_PER_ENGINE].update(upd);
         n_updates++;
       end
-      if (has_stat) lock[c] = stat;
-      if (has_stat && stat.failed) error_stop(c, CAUSE_RECOVERY_FAILED);
-      if (has_rec) begin
-        exp_rec[c].push_back(mrec);
-        rec_order.push_back(mrec);
-        n_records++;
+      if (has_stat && keep_stat_log) begin
+        stat_entry_t entry;
+        entry.sample = rec.sample;
+        entry.previous = lock[c];
+        entry.current = stat;
+        stat_log[c].push_back(entry);
       end
+      if (has_stat) lock[c] = stat;
+      if (has_rec) expect_record(mrec);
+      take_released();
+      if (has_stat && stat.failed) error_stop(c, CAUSE_RECOVERY_FAILED);
+    endfunction
+
+    function void expect_record(meas_rec_t mrec);
+      exp_rec[mrec.channel].push_back(mrec);
+      rec_order.push_back(mrec);
+      n_records++;
+    endfunction
+
+    // Records the loop processor releases after the one of a call, in order
+    function void take_released();
+      while (lp.released.size() > 0) expect_record(lp.released.pop_front());
     endfunction
 
     // A record the stream dropped, as found by the scoreboard

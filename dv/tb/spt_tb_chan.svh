@@ -102,7 +102,7 @@ class spt_chan;
   int unsigned channel;
   spt_chan_scn scn;
   spt_sig      sig;
-  logic [31:0] cfg[CFG_WORDS];
+  logic [31:0] cfg[CFG_WORDS_ALL];
   logic [31:0] ho[7];
   int unsigned epoch_len;
   int unsigned code_len;
@@ -119,21 +119,33 @@ class spt_chan;
     integ_epochs = 1;
   endfunction
 
-  // Signal and words from the scenario
+  // Signal and words from the scenario: short test codes of 63 or 511 chips an epoch
   function void build(spt_chan_scn scn, spt_synth synth, bit secondary_enable, loop_gains_t wide,
                       loop_gains_t track);
+    int unsigned epoch;
+    epoch = scn.fast_code ? 511 : 63;
+    build_code(scn, synth, secondary_enable, wide, track, epoch, scn.two_epochs ? 2 * epoch : epoch,
+               scn.fast_code ? CHIP_RATE_10 : CHIP_RATE_1, scn.sec_len);
+  endfunction
+
+  // Signal and words for a code of any length and chip rate
+  function void build_code(spt_chan_scn scn, spt_synth synth, bit secondary_enable, loop_gains_t wide,
+                           loop_gains_t track, int unsigned epoch, int unsigned length, real chip_rate,
+                           int unsigned sec_len);
+    bit fast;
     this.scn = scn;
+    fast = chip_rate > 5.0e6;
     sig = new();
     sig.channel = channel;
-    epoch_len = scn.fast_code ? 511 : 63;
-    code_len = scn.two_epochs ? 2 * epoch_len : epoch_len;
+    epoch_len = epoch;
+    code_len = length;
     sig.code_len = code_len;
     sig.code = new[code_len];
     foreach (sig.code[k]) sig.code[k] = 1'($urandom);
-    sig.sec_len = secondary_enable ? int'(scn.sec_len) : 0;
+    sig.sec_len = secondary_enable ? int'(sec_len) : 0;
     sig.sec = new[sig.sec_len > 0 ? sig.sec_len : 1];
     foreach (sig.sec[k]) sig.sec[k] = 1'($urandom);
-    sig.chip_rate = scn.fast_code ? CHIP_RATE_10 : CHIP_RATE_1;
+    sig.chip_rate = chip_rate;
     sig.carrier_freq = CARRIER_L1;
     sig.doppler = real'(scn.doppler_hz);
     sig.doppler_rate = 0.0;
@@ -150,7 +162,7 @@ class spt_chan;
 
     chips_per_sample = sig.chip_rate / SAMPLE_RATE;
     integ_samples = real'(epoch_len * integ_epochs) / chips_per_sample;
-    half_spacing = scn.fast_code ? 0.45 : 0.25;
+    half_spacing = fast ? 0.45 : 0.25;
     slope = synth.disc_slope(chips_per_sample, half_spacing);
 
     foreach (cfg[w]) cfg[w] = '0;
@@ -165,8 +177,17 @@ class spt_chan;
     cfg[CH_MON0 / 4] = {8'd4, 8'd3, 4'd0, 4'd2, 8'd48};
     // PLI_THR 0.08 cycle
     cfg[CH_MON1 / 4] = 32'd5243;
-    set_gains(CH_COEF_TRACK / 4, scn.fast_code && track.dll_prop > 0.0 ? gains_track_fast() : track, slope);
+    set_monitor_defaults();
+    set_gains(CH_COEF_TRACK / 4, fast && track.dll_prop > 0.0 ? gains_track_fast() : track, slope);
     set_gains(CH_COEF_WIDE / 4, wide, slope);
+  endfunction
+
+  // Monitor window: ENERGY_THR 0.5, WD_THR 0.75, WD_LIMIT 3, SLIP_THR 0.2 cycle;
+  // STEP 0.1875 chip over 17 offsets, DWELL 2, MAX_FAIL 3; WAIT 40, LOCK_HOLD 10, RAMP_HOLD 4
+  function void set_monitor_defaults();
+    cfg[W_MON2] = {8'd51, 8'd3, 8'd12, 8'd8};
+    cfg[W_REC0] = {4'd3, 4'd2, 8'd17, 16'd12288};
+    cfg[W_REC1] = {8'd0, 8'd4, 8'd10, 8'd40};
   endfunction
 
   function int unsigned aid_scale(real ratio);
@@ -219,6 +240,39 @@ class spt_chan;
     ho[4] = 32'(phase);
     ho[5] = 32'(crate);
     ho[6] = {5'd0, 11'(sig.sec_len > 0 ? sec : 0), 8'd0, 8'(ecount)};
+  endfunction
+
+  // Code rate of exactly r (chips a sample times 2^32), no code Doppler and no aiding
+  function void set_exact_rate(longint r, spt_synth synth, loop_gains_t wide, loop_gains_t track);
+    sig.chip_rate = real'(r) / TWO_POW_32 * SAMPLE_RATE;
+    sig.carrier_freq = 1.0e30;
+    chips_per_sample = real'(r) / TWO_POW_32;
+    cfg[CH_CODE_NOMINAL / 4] = 32'(r);
+    cfg[CH_AID / 4] = '0;
+    slope = synth.disc_slope(chips_per_sample, half_spacing);
+    set_integ(integ_epochs, wide, track);
+  endfunction
+
+  // Integration length in epochs, with coefficients scaled to it
+  function void set_integ(int unsigned epochs, loop_gains_t wide, loop_gains_t track);
+    integ_epochs = epochs;
+    integ_samples = real'(epoch_len * integ_epochs) / chips_per_sample;
+    cfg[CH_INTEG / 4][7:0] = 8'(epochs);
+    set_gains(CH_COEF_TRACK / 4, track, slope);
+    set_gains(CH_COEF_WIDE / 4, wide, slope);
+  endfunction
+
+  // Code phase of the truth that puts an integration boundary half a sample
+  // before sample e, so that a handover from the truth dumps first at e
+  function void place_boundary(longint e);
+    real integ_chips, rel, step;
+    longint k;
+    integ_chips = real'(epoch_len * integ_epochs);
+    sig.code_phase0 = 0.0;
+    rel = sig.code_phase(real'(e));
+    step = rel - sig.code_phase(real'(e - 1));
+    k = longint'($floor(rel / integ_chips)) + 2;
+    sig.code_phase0 = real'(k) * integ_chips - rel + 0.5 * step;
   endfunction
 
   // Samples of the next integration boundaries of the truth after sample n

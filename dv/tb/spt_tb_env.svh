@@ -15,6 +15,7 @@ class spt_env;
   spt_axil_master axil;
   spt_stream_sink sink;
   spt_scoreboard  sb;
+  spt_timing      timing;
 
   // Sample driver; the period may drop to 4 for a burst
   bit          sample_on;
@@ -60,6 +61,7 @@ class spt_env;
     axil = new(vif);
     sink = new(vif);
     sb = new(model);
+    timing = new(num_engines);
     progress_every = 50;
     window_block = -1;
     sample_period = CYCLES_PER_SAMPLE;
@@ -78,6 +80,7 @@ class spt_env;
     forever begin
       @(posedge vif.clk);
       cycle++;
+      sb.now = cycle;
       step();
     end
   endtask
@@ -92,6 +95,13 @@ class spt_env;
       sample_on = 1'b0;
     end
 
+    // Slot ends and updates of the last cycle belong to the block before a hand-over now
+    for (int e = 0; e < int'(num_engines); e++) begin
+      if (vif.slot_load[e]) timing.slot_load(e, vif.slot_channel[e], vif.slot_block[e], cycle);
+      if (vif.slot_done[e]) timing.slot_done(e, vif.slot_channel[e], cycle);
+      if (vif.upd_valid[e]) timing.update(e, vif.upd_slot[e], vif.upd_apply[e], cycle);
+    end
+
     // Samples first: a write in this cycle acts after them
     if (vif.sample_valid && model.control[0]) begin
       longint unsigned prior_blocks;
@@ -104,6 +114,7 @@ class spt_env;
                           synth.next_n));
       if (model.blocks_handed != prior_blocks) begin
         handover_cycle = cycle;
+        timing.handover(cycle, 32'(model.sample_count / BLOCK_SAMPLES - 1), model.slots_last);
         if (model.blocks_handed - progress_last >= progress_every) begin
           progress_last = model.blocks_handed;
           $display("[%0t] block %0d: dumps %0d/%0d updates %0d/%0d records %0d/%0d errors %0d", $time,
@@ -132,6 +143,7 @@ class spt_env;
       resets++;
       model.reset();
       sb.flush();
+      timing.reset();
       synth.restart();
       aw_addr_q.delete();
       w_data_q.delete();

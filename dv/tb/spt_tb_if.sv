@@ -40,4 +40,14 @@ interface spt_tb_if (
 
   logic        irq;
 
+  // Internal boundaries, driven from the top by hierarchical reference
+  logic [31:0]                    block_tag;
+  logic [7:0]                     slot_load;
+  logic [7:0]                     slot_done;
+  logic [7:0][5:0]                slot_channel;
+  logic [7:0][31:0]               slot_block;
+  logic [7:0]                     upd_valid;
+  logic [7:0][2:0]                upd_slot;
+  logic [7:0][31:0]               upd_apply;
+
 endinterface

@@ -14,6 +14,10 @@ class spt_scoreboard;
   // Seen history, for the tests' own checks
   meas_rec_t   seen_rec[NUM_CHANNELS][$];
   logic [SAMPLE_TAG_W-1:0] seen_dump_tags[NUM_CHANNELS][$];
+  dump_rec_t   seen_recs[NUM_CHANNELS][$];
+  longint unsigned seen_cycles[NUM_CHANNELS][$];
+  longint unsigned now;
+  nco_upd_t    seen_upds[NUM_CHANNELS][$];
   int unsigned n_dumps;
   int unsigned n_updates;
   int unsigned n_records;
@@ -39,6 +43,9 @@ class spt_scoreboard;
     foreach (seen_rec[c]) begin
       seen_rec[c].delete();
       seen_dump_tags[c].delete();
+      seen_recs[c].delete();
+      seen_cycles[c].delete();
+      seen_upds[c].delete();
     end
   endfunction
 
@@ -58,6 +65,8 @@ class spt_scoreboard;
       return;
     end
     if (rec.kind == REC_DUMP) seen_dump_tags[c].push_back(rec.sample);
+    seen_recs[c].push_back(rec);
+    seen_cycles[c].push_back(now);
     if (model.exp_dump[c].size() == 0) begin
       fail($sformatf("dump_bus[%0d] channel %0d sample %s kind %0d session %0d: no record expected",
                      e, c, tag_str(rec.sample), rec.kind, rec.session));
@@ -77,6 +86,7 @@ class spt_scoreboard;
     string d;
     c = e * CHANNELS_PER_ENGINE + upd.slot;
     n_updates++;
+    seen_upds[c].push_back(upd);
     if (model.exp_upd[c].size() == 0) begin
       fail($sformatf("upd_bus[%0d] channel %0d apply block %0d session %0d: no update expected",
                      e, c, upd.apply_block, upd.session));

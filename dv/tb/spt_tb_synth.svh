@@ -247,6 +247,15 @@ class spt_synth;
     sigs.push_back(s);
   endfunction
 
+  function void remove(spt_sig s);
+    foreach (sigs[k]) begin
+      if (sigs[k] == s) begin
+        sigs.delete(k);
+        return;
+      end
+    end
+  endfunction
+
   function void remove_all();
     sigs.delete();
   endfunction

@@ -31,7 +31,7 @@ class spt_test;
 
   // Configuration words and COMMIT of an idle channel
   task write_cfg(spt_chan ch);
-    for (int w = 0; w < CFG_WORDS; w++) env.wr(chan_addr(ch.channel, 4 * w), ch.cfg[w]);
+    for (int w = 0; w < CFG_WORDS_ALL; w++) env.wr(cfg_addr(ch.channel, w), ch.cfg[w]);
   endtask
 
   task command(int unsigned channel, logic [1:0] op);
@@ -141,6 +141,31 @@ class spt_test;
         env.rd(20'(globals[$urandom_range(0, 11)]), data);
       else
         env.rd(chan_addr(channels[$urandom_range(0, channels.size() - 1)], chan_words[$urandom_range(0, 9)]), data);
+    end
+  endtask
+
+  function longint sample_of(logic [SAMPLE_TAG_W-1:0] tag);
+    return longint'(tag[SAMPLE_TAG_W-1:OFFSET_W]) * BLOCK_SAMPLES + longint'(tag[OFFSET_W-1:0]);
+  endfunction
+
+  // Channel with a code of any length and rate, from a scenario
+  function spt_chan code_channel(int unsigned channel, spt_chan_scn scn, int unsigned epoch, int unsigned length,
+                                 real chip_rate, int unsigned sec_len, int unsigned integ_epochs,
+                                 loop_gains_t wide, loop_gains_t track);
+    spt_chan ch;
+    ch = new(channel);
+    ch.integ_epochs = integ_epochs;
+    ch.build_code(scn, env.synth, env.secondary_enable, wide, track, epoch, length, chip_rate, sec_len);
+    return ch;
+  endfunction
+
+  // Wait for the context load of a channel's slot in a block
+  task wait_slot_load(int unsigned channel, logic [31:0] block);
+    int unsigned e;
+    e = channel / CHANNELS_PER_ENGINE;
+    forever begin
+      @(posedge env.vif.clk);
+      if (env.vif.slot_load[e] && env.vif.slot_channel[e] == channel && env.vif.slot_block[e] == block) break;
     end
   endtask
 

@@ -318,6 +318,8 @@ class spt_test_regs extends spt_test;
       logic [31:0] st0, st1;
       boc = plain_channel(6);
       write_cfg(boc);
+      // Sweep of 38 steps of 5461 (2^-16 chip): the widest legal step at M 6 and pull-in kappa 0
+      env.wr(mon_addr(boc.channel, MON_REC0), {4'd3, 4'd2, 8'd38, 16'd5461});
       env.rd(chan_addr(boc.channel, CH_COMMAND), st0);
       env.wr(chan_addr(boc.channel, CH_MODE), {24'd0, 4'd6, 3'd0, 1'b1});
       env.wr(chan_addr(boc.channel, CH_SPACING), 32'h3000_0000);
@@ -627,64 +629,3 @@ class spt_test_overrun extends spt_test;
     check(env.sb.n_records >= 20, $sformatf("only %0d records after the restart", env.sb.n_records));
   endtask
 endclass
-
-function automatic spt_test make_test(string name, spt_env env);
-  spt_test_track track;
-  spt_test_one_two one_two;
-  spt_test_dump_edges edges;
-  spt_test_reset rst;
-  spt_test_regs regs;
-  spt_test_full full;
-  spt_test_record_loss loss;
-  spt_test_overrun overrun;
-  spt_test_tag_wrap wrap;
-  int unsigned blocks;
-  if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 0;
-  case (name)
-    "bpsk1_track": begin
-      track = new(env, name, 1'b0, 1'b0, blocks != 0 ? blocks : 260);
-      return track;
-    end
-    "bpsk10_track": begin
-      track = new(env, name, 1'b1, 1'b0, blocks != 0 ? blocks : 240);
-      return track;
-    end
-    "multipath": begin
-      track = new(env, name, 1'b0, 1'b1, blocks != 0 ? blocks : 220);
-      return track;
-    end
-    "one_two_channels": begin
-      one_two = new(env, name);
-      return one_two;
-    end
-    "dump_edges": begin
-      edges = new(env, name);
-      return edges;
-    end
-    "reset_midtraffic": begin
-      rst = new(env, name);
-      return rst;
-    end
-    "regs": begin
-      regs = new(env, name);
-      return regs;
-    end
-    "full_size": begin
-      full = new(env, name, blocks != 0 ? blocks : 10);
-      return full;
-    end
-    "record_loss": begin
-      loss = new(env, name);
-      return loss;
-    end
-    "overrun": begin
-      overrun = new(env, name);
-      return overrun;
-    end
-    "tag_wrap": begin
-      wrap = new(env, name);
-      return wrap;
-    end
-    default: return null;
-  endcase
-endfunction

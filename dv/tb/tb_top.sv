@@ -53,6 +53,28 @@ module tb_top #(
     .irq(tif.irq)
   );
 
+  // Block tag, slot load and end, and updates for the timing checks
+  assign tif.block_tag = u_dut.block_bus.block_tag;
+  for (genvar e = 0; e < 8; e++) begin : g_probe
+    if (e < NUM_ENGINES) begin : g_on
+      assign tif.slot_load[e] = u_dut.g_engine[e].u_engine.slot_bus.load;
+      assign tif.slot_done[e] = u_dut.g_engine[e].u_engine.slot_bus.done;
+      assign tif.slot_channel[e] = u_dut.g_engine[e].u_engine.slot_bus.channel;
+      assign tif.slot_block[e] = u_dut.g_engine[e].u_engine.slot_bus.block_tag;
+      assign tif.upd_valid[e] = u_dut.upd_bus[e].valid;
+      assign tif.upd_slot[e] = u_dut.upd_bus[e].upd.slot;
+      assign tif.upd_apply[e] = u_dut.upd_bus[e].upd.apply_block;
+    end else begin : g_off
+      assign tif.slot_load[e] = 1'b0;
+      assign tif.slot_done[e] = 1'b0;
+      assign tif.slot_channel[e] = '0;
+      assign tif.slot_block[e] = '0;
+      assign tif.upd_valid[e] = 1'b0;
+      assign tif.upd_slot[e] = '0;
+      assign tif.upd_apply[e] = '0;
+    end
+  end
+
   // Internal boundaries: dumps and markers (valid and ready), updates (valid)
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_bus
     always @(posedge clk) begin
@@ -62,6 +84,72 @@ module tb_top #(
       end
     end
   end
+
+`ifdef SPT_C_HEADER
+  // C program of the register-header test and the testbench calls it makes
+  import "DPI-C" context task spt_c_header_main(output int result);
+  export "DPI-C" task axil_write;
+  export "DPI-C" task axil_read;
+  export "DPI-C" task wait_blocks;
+  export "DPI-C" task samples_on;
+  export "DPI-C" function sv_value;
+  export "DPI-C" function sv_code_word;
+  export "DPI-C" function sv_sec_word;
+  export "DPI-C" function c_note;
+
+  task automatic axil_write(input int addr, input int data, output int resp);
+    logic [1:0] r;
+    env.wr_resp(20'(addr), data, 4'hF, r);
+    resp = int'(r);
+  endtask
+
+  task automatic axil_read(input int addr, output int data, output int resp);
+    logic [31:0] d;
+    logic [1:0] r;
+    env.axil.read(20'(addr), d, r);
+    data = d;
+    resp = int'(r);
+  endtask
+
+  task automatic wait_blocks(input int blocks);
+    env.wait_blocks(blocks);
+  endtask
+
+  task automatic samples_on();
+    env.wait_cycles(4);
+    env.sample_phase = 0;
+    env.sample_on = 1'b1;
+  endtask
+
+  function automatic int sv_value(input string name);
+    if (!spt_c_port::values.exists(name)) begin
+      env.sb.fail($sformatf("C program asks for an unknown value %s", name));
+      return 0;
+    end
+    return spt_c_port::values[name];
+  endfunction
+
+  function automatic int sv_code_word(input int word);
+    return spt_c_port::code[word];
+  endfunction
+
+  function automatic int sv_sec_word(input int word);
+    return spt_c_port::sec[word];
+  endfunction
+
+  function automatic void c_note(input string msg);
+    $display("[cycle %0d] c_header (C): %s", env.cycle, msg);
+  endfunction
+
+  initial begin
+    int result;
+    spt_c_port::attached = 1'b1;
+    while (!spt_c_port::request) @(posedge clk);
+    spt_c_header_main(result);
+    spt_c_port::errors = result;
+    spt_c_port::done = 1'b1;
+  end
+`endif
 
   initial begin
     string name;

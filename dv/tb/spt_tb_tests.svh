@@ -1,0 +1,107 @@
+// Test names
+
+function automatic spt_test make_test(string name, spt_env env);
+  spt_test_track track;
+  spt_test_one_two one_two;
+  spt_test_dump_edges edges;
+  spt_test_reset rst;
+  spt_test_regs regs;
+  spt_test_full full;
+  spt_test_record_loss loss;
+  spt_test_overrun overrun;
+  spt_test_tag_wrap wrap;
+  spt_test_throughput throughput;
+  spt_test_update_latency latency;
+  spt_test_meas_on_dump meas_on_dump;
+  spt_test_commit_in_slot commit_in_slot;
+  spt_test_code_rewrite code_rewrite;
+  spt_test_irq irq;
+  spt_test_reset_random reset_random;
+  spt_test_c_header c_header;
+  spt_test_mon_regs mon_regs;
+  int unsigned blocks;
+  if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 0;
+  case (name)
+    "bpsk1_track": begin
+      track = new(env, name, 1'b0, 1'b0, blocks != 0 ? blocks : 260);
+      return track;
+    end
+    "bpsk10_track": begin
+      track = new(env, name, 1'b1, 1'b0, blocks != 0 ? blocks : 240);
+      return track;
+    end
+    "multipath": begin
+      track = new(env, name, 1'b0, 1'b1, blocks != 0 ? blocks : 220);
+      return track;
+    end
+    "one_two_channels": begin
+      one_two = new(env, name);
+      return one_two;
+    end
+    "dump_edges": begin
+      edges = new(env, name);
+      return edges;
+    end
+    "reset_midtraffic": begin
+      rst = new(env, name);
+      return rst;
+    end
+    "regs": begin
+      regs = new(env, name);
+      return regs;
+    end
+    "full_size": begin
+      full = new(env, name, blocks != 0 ? blocks : 10);
+      return full;
+    end
+    "record_loss": begin
+      loss = new(env, name);
+      return loss;
+    end
+    "overrun": begin
+      overrun = new(env, name);
+      return overrun;
+    end
+    "tag_wrap": begin
+      wrap = new(env, name);
+      return wrap;
+    end
+    "throughput": begin
+      throughput = new(env, name, blocks != 0 ? blocks : 100);
+      return throughput;
+    end
+    "update_latency": begin
+      latency = new(env, name, blocks != 0 ? blocks : 4);
+      return latency;
+    end
+    "meas_on_dump": begin
+      meas_on_dump = new(env, name);
+      return meas_on_dump;
+    end
+    "commit_in_slot": begin
+      commit_in_slot = new(env, name);
+      return commit_in_slot;
+    end
+    "code_rewrite": begin
+      code_rewrite = new(env, name);
+      return code_rewrite;
+    end
+    "irq": begin
+      irq = new(env, name);
+      return irq;
+    end
+    "reset_random": begin
+      reset_random = new(env, name);
+      return reset_random;
+    end
+    "c_header": begin
+      c_header = new(env, name);
+      return c_header;
+    end
+    "mon_regs": begin
+      mon_regs = new(env, name);
+      return mon_regs;
+    end
+    default: return null;
+  endcase
+endfunction
