@@ -344,7 +344,7 @@ Filters
    #. ``w2 = w2 + T(PLL_K3, pe) + T(FLL_K2, fe)``
    #. ``w1 = w1 + w2 + T(PLL_K2, pe) + T(FLL_K1, fe)``
    #. ``crate = (w1 + T(PLL_K1, pe)) >>> 24``, low 32 bits
-   #. ``aid = (crate * AID.SCALE) >>> 24``, low 32 bits (signed times unsigned 16 bits)
+   #. ``aid = (crate * AID.SCALE) >>> 24``, low 32 bits (signed times unsigned 24 bits)
    #. ``dll = dll + T(DLL_K2, D)``
    #. ``rate = CODE_NOMINAL + aid + ((dll + T(DLL_K1, D)) >>> 24)``, low 32 bits
 
@@ -526,7 +526,7 @@ record FIFO. The FIFO holds at least 64 records. A record that finds no room
 is dropped whole, ``RECORD_DROPS`` increments, ``IRQ_STATUS.RECORD_LOSS`` is
 set, and the next record written carries ``FLAG_RECORD_LOSS``.
 
-A record is five 64-bit beats, with ``tlast`` on the fifth. Records of one
+A record is six 64-bit beats, with ``tlast`` on the sixth. Records of one
 channel leave in sample order. The order between channels is free.
 
 .. list-table:: Measurement record
@@ -550,8 +550,14 @@ channel leave in sample order. The order between channels is free.
    * - 4
      - 63:48, 47:32, 31:0
      - flags, C/N0, ``ccount``
+   * - 5
+     - 31:0
+     - lock time
 
-Unlisted bits are 0. The flags are: bit 0 code lock, 1 carrier lock, 2
+Unlisted bits are 0. The lock time is the number of samples from the epoch
+sample of the dump after which code lock was last reported set to ``S``,
+clamped at 2^32-1, and 0 when code lock is not reported at ``S``. The flags
+are: bit 0 code lock, 1 carrier lock, 2
 side peak, 3 cycle slip, 4 saturation in any dump of the channel since its
 previous record, 5 recovery in progress, 6 pilot channel, 7 record loss, and
 bits 15:8 the current kappa (Q0.8, 0 for BPSK-R).
@@ -673,7 +679,7 @@ monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
    * - 0x14
      - AID
      - RW cfg
-     - [15:0] SCALE, code rate per carrier rate times 2^24.
+     - [23:0] SCALE, code rate per carrier rate times 2^24 (below 1).
    * - 0x18
      - KAPPA
      - RW cfg

@@ -220,8 +220,8 @@ package spt_pkg;
     logic [15:0]          cn0;
   } lp_status_t;
 
-  // Measurement record, five 64-bit beats
-  localparam int unsigned REC_BEATS = 5;
+  // Measurement record, six 64-bit beats
+  localparam int unsigned REC_BEATS = 6;
   localparam logic [3:0] REC_TYPE_MEAS = 4'h1;
 
   typedef struct packed {
@@ -239,6 +239,7 @@ package spt_pkg;
     logic [CORR_COUNT_W-1:0] corr_count;
     logic [15:0]             cn0;
     logic [15:0]             flags;
+    logic [31:0]             lock_time;
   } meas_rec_t;
 
   // Record status flags
