@@ -22,17 +22,17 @@ yet.
      - Sine-BOC(1,1) at 40 dB-Hz and kappa 0. A pure-noise dump scores a PCF-to-prompt energy ratio close to the main peak's, so for handover errors beyond about 0.9 chip the monitor sees a healthy channel, and a recovery step onto noise resumes tracking there.
      - high
      - Every monitor test is referenced to a noise floor computed from the measured input power, and signal presence is required. Recovery visits every offset over +/-1.5 chips and resumes at the largest PCF energy that shows signal, and a sweep without one fails.
-     - Noise floor and presence test built for BPSK-R (``lp_basic``, ``top_bpsk1_track``). Recovery and the sine-BOC tests not yet covered.
+     - ``lp_pullin`` (500 trials), ``lp_boc_recovery_fail``, ``lp_boc_side_peak``, ``top_boc_far_handover``.
    * - DR-2
      - At 35 dB-Hz the main peak at kappa 0.3 scores a lower energy ratio than a side peak at Ts with kappa 0, so one fixed fraction either loops through recoveries or passes a side peak unflagged.
      - high
      - The energy test uses the kappa = 0 combination from four extra magnitudes, 15 CORDIC passes a record within the 16-cycle budget.
-     - Not yet covered (sine-BOC monitor not built).
+     - ``lp_accuracy`` (kappa 0.3 at 35 dB-Hz with the monitor active, no recovery started).
    * - DR-3
      - The host changes integration length and coefficients in one integration. The engine and the loop processor switch one dump apart, so a dump is filtered with the wrong set.
      - high
      - A commit creates a configuration generation. The engine takes it at context load and switches at the next dump, every dump carries its generation, and the loop processor uses the set of that generation.
-     - ``eng_config_switch``, ``lp_generations``. The top-level test with a commit inside the slot of a dump not yet covered.
+     - ``eng_config_switch``, ``lp_generations``, ``top_commit_in_slot``.
    * - DR-4
      - With one active channel the next slot's context is the same channel in the next block, prefetched before the write-back, so the code NCO rewinds a block. Two active channels leave write-back and prefetch unordered.
      - high
@@ -42,22 +42,22 @@ yet.
      - M = 4, Delta 0.2 chip, tracking kappa 0.4 puts Delta outside the PCF main peak. Lock fails, recovery resets kappa, lock returns, and the failed-sweep count never rises, so the channel never goes idle.
      - medium
      - COMMIT refuses a kappa with ``M Delta (2 - kappa) >= 2 (1 - kappa)``, checked by multiply and compare. Recoveries without a lock that held also count towards idle.
-     - Refusal rule built in the registers, not yet covered by a test. Recovery not built.
+     - ``top_regs`` (kappa and Delta refusal), ``lp_boc_recovery_fail`` and ``top_boc_repeat_recovery`` (recoveries without a held lock end idle).
    * - DR-6
      - The 28-bit accumulators cannot saturate in a 1 to 20 ms integration, so the required jammer case and the saturation logic are unreachable.
      - medium
      - The specification gives the bound (1,118,482 samples, 29.1 ms at full scale). Saturation guards longer integrations, which long codes and the epoch count allow. This conflicts with the requirement's wording and is recorded so.
-     - Not yet covered (full-scale jammer test not written).
+     - ``eng_saturation`` (full scale over 1,152,001 samples), ``top_jammer``.
    * - DR-7
      - A channel locked at kappa 0.3 slips to a side peak. The hysteresis counters need several dumps, and a record in between reports lock with no flag.
      - medium
      - Code lock is reported only while both monitor tests are clean. See also R-1.
-     - Not yet covered (sine-BOC monitor not built).
+     - ``lp_boc_side_peak``, ``lp_boc_release``, ``top_boc_side_peak``.
    * - DR-8
      - With a 48-bit counter, a start or apply block just past the wrap compares as passed after 84.8 days.
      - low
      - A 64-bit sample counter and serial-number compares on the 32-bit block tags. The sample counter can be preset while the intake is stopped, so a test can cross a tag wrap.
-     - Not yet covered (tag-wrap test not written).
+     - ``top_tag_wrap``, and engine tests started near the tag wrap.
    * - DR-9
      - Every top-level test at full size costs 384,000 cycles a simulated millisecond, beyond a ten-minute CI.
      - medium
@@ -67,19 +67,19 @@ yet.
      - M = 12 at 40 dB-Hz slips to the adjacent peak. One dump cannot separate the peaks, so the tests average several dumps, and records taken before they trip claim lock. Even a one-dump test is late by up to a 20 ms integration.
      - high
      - A measurement record of a sine-BOC channel is held until the monitor has evaluated the dumps that follow its measurement sample, and its lock and side-peak flags come from that evaluation.
-     - Rule in the specification. Not yet covered (sine-BOC monitor not built).
+     - ``lp_boc_release``, ``top_boc_side_peak``.
    * - R-2
      - A second commit arrives while the loop processor still needs the configuration of the first, so the pending set is overwritten and a dump is processed with the wrong coefficients. Shadow writes between a commit and the context load mix two configurations.
      - high
      - A commit stays busy until the loop processor has processed a dump of the new generation or the channel is idle. Meanwhile a COMMIT is refused with cause BUSY and configuration writes return SLVERR.
-     - ``top_regs`` (refused COMMIT with BUSY).
+     - ``top_regs`` (refused COMMIT with BUSY, configuration writes refused while busy).
    * - R-3
      - For BPSK-R, E2 and L2 are always zero, so the PCF energy is zero at every code error. A tracked channel fails the energy test, and recovery cannot rank its offsets.
      - high
-     - For BPSK-R the energy test and the side-peak watchdog are bypassed and code lock rests on signal presence. VE and VL sit at +/-0.5 chip. Recovery of a BPSK-R channel ranks offsets by early plus late power in steps of half the early-late spacing.
-     - Bypass built and covered by ``top_bpsk1_track``. Recovery not built.
+     - For BPSK-R the energy test, the side-peak watchdog and recovery are bypassed and code lock rests on signal presence. VE and VL sit at +/-0.5 chip. A BPSK-R signal has no side peak to recover from, so a loss of lock is reported and the host hands the channel over again from acquisition.
+     - ``top_bpsk1_track``, ``top_bpsk10_track`` (BPSK-R locks without the PCF tests).
    * - R-4
      - An engine's channels 0 to 6 are stopped after channel 7 dumped near the end of a block, so channel 7 runs first in the next block and its next context is prefetched about 900 cycles after the dump, before a loop processor built to the stated 4,500-cycle deadline delivers its update.
      - medium
      - The engine reads the update and command mailboxes at the slot's context load, after the apply block has been handed over, never at prefetch. Every update then has at least 5,000 cycles.
-     - ``eng_update_apply``.
+     - ``eng_late_mailbox``, ``eng_update_apply``, ``top_update_latency``.

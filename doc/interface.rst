@@ -389,7 +389,9 @@ C/N0 0 and no lock.
 
 For BPSK-R the PCF energy test, the side-peak watchdog and recovery are
 bypassed, because E2 and L2 are always zero, and code lock rests on signal
-presence alone. Sine-BOC channels add the steps of the next section.
+presence alone. A BPSK-R signal has no side peak to recover from, so a loss of
+lock is only reported, and you hand the channel over again from acquisition.
+Sine-BOC channels add the steps of the next section.
 
 Sine-BOC tracking
 -----------------
