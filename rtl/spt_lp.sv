@@ -27,26 +27,9 @@ module spt_lp
   localparam int unsigned SLOTS = 8;
   localparam int unsigned TAG_W = $clog2(SLOTS);
   localparam int unsigned FILTER_STAGE = 18;
-  localparam int unsigned FILTER_LATENCY = 18;
   localparam int unsigned RETIRE_STAGE = FILTER_STAGE + FILTER_LATENCY;
+  localparam int unsigned LOCK_STAGE = RETIRE_STAGE - LOCK_LATENCY;
   localparam int unsigned POST_STAGES = RETIRE_STAGE + 1;
-
-  // Record fields kept from acceptance to retirement
-  typedef struct packed {
-    rec_kind_e                       kind;
-    logic [CHANNEL_W-1:0]            channel;
-    logic [SESSION_W-1:0]            session;
-    logic [GEN_W-1:0]                gen;
-    logic [SAMPLE_TAG_W-1:0] sample;
-    logic [31:0]                     code_rate;
-    logic signed [31:0]              carrier_rate;
-    logic [CODE_CHIP_W-1:0]          code_chip;
-    logic [31:0]                     code_frac;
-    logic [31:0]                     carrier_phase;
-    logic signed [31:0]              carrier_cycles;
-    logic [SEC_INDEX_W-1:0]          sec_index;
-    logic [CORR_COUNT_W-1:0]         corr_count;
-  } held_rec_t;
 
   // Dump fields for the monitor
   typedef struct packed {
@@ -63,21 +46,6 @@ module spt_lp
     logic [MAG_W-1:0]          energy_late;
     logic [MAG_W-1:0]          side;
   } front_t;
-
-  // Monitor answer of a record
-  typedef struct packed {
-    logic                     code_lock;
-    logic                     carrier_lock;
-    logic [15:0]              cn0;
-    logic                     sat;
-    logic                     side_peak;
-    logic                     slip;
-    logic                     recovery;
-    logic signed [STEP_W-1:0] step;
-    logic                     failed;
-    logic [7:0]               kappa;
-  } answer_t;
-
 
   // Engine heads
   logic                           head_valid          [ MAX_ENGINES];
@@ -96,7 +64,7 @@ module spt_lp
 
   // Input stage and PCF vectors
   logic                           in_valid_q;
-  held_rec_t                      in_rec_q;
+  lp_rec_t                        in_rec_q;
   held_dump_t                     in_dump_q;
   acc_set_t                       in_acc_q;
   logic        [     INDEX_W-1:0] in_index;
@@ -145,7 +113,7 @@ module spt_lp
   logic                           entry;
 
   // Per-record slots
-  held_rec_t                      slot_rec_q          [       SLOTS];
+  lp_rec_t                        slot_rec_q          [       SLOTS];
   held_dump_t                     slot_dump_q         [       SLOTS];
   logic                           slot_first_q        [       SLOTS];
   lp_cfg_t                        slot_cfg_q          [       SLOTS];
@@ -159,8 +127,9 @@ module spt_lp
   front_t                         slot_front_q        [       SLOTS];
   logic signed [     ANGLE_W-1:0] slot_error_q        [       SLOTS];
   logic signed [            15:0] slot_disc_q         [       SLOTS];
-  answer_t                        slot_answer_q       [       SLOTS];
+  mon_answer_t                    slot_answer_q       [       SLOTS];
   logic        [       SLOTS-1:0] slot_hold_q;
+  logic        [       SLOTS-1:0] slot_rise_q;
 
   // CORDIC, PCF combinations and divider
   logic                           cordic_out_valid;
@@ -190,6 +159,8 @@ module spt_lp
   logic                           filter_out_valid;
   logic signed [            31:0] filter_carrier_rate;
   logic        [            31:0] filter_code_rate;
+  logic        [       TAG_W-1:0] lock_tag;
+  logic        [ LOCK_TIME_W-1:0] lock_time;
 
   // Retirement
   logic        [       TAG_W-1:0] retire_tag;
@@ -197,19 +168,17 @@ module spt_lp
   logic                           retire_dump;
   logic                           retire_marker;
   logic                           unused_sess_gen;
-  held_rec_t                      retire_rec;
+  lp_rec_t                        retire_rec;
   logic        [     INDEX_W-1:0] retire_index;
   logic                           retire_killed;
   logic                           retire_boc;
   logic                           retire_pilot;
   logic        [             7:0] retire_window;
-  answer_t                        retire_answer;
-  logic        [            15:0] retire_flags;
-  meas_rec_t                      retire_meas;
-  logic                           upd_valid_q         [ NUM_ENGINES];
-  nco_upd_t                       upd_q;
-  logic                           stat_valid_q;
-  lp_status_t                     stat_q;
+  mon_answer_t                    retire_answer;
+  logic                           upd_valid           [ NUM_ENGINES];
+  nco_upd_t                       upd_out;
+  logic                           stat_valid;
+  lp_status_t                     stat_out;
 
   spt_mon_if #(
       .TAG_W(TAG_W)
@@ -572,6 +541,7 @@ module spt_lp
           kappa: mon_bus.rsp_kappa
       };
       slot_hold_q[mon_bus.rsp_tag] <= mon_bus.rsp_hold;
+      slot_rise_q[mon_bus.rsp_tag] <= mon_bus.rsp_lock_rise;
     end
   end
 
@@ -679,6 +649,23 @@ module spt_lp
       .out_code_rate   (filter_code_rate)
   );
 
+  // Lock time of markers, ready at retirement
+  assign lock_tag = post_tag_q[LOCK_STAGE];
+
+  spt_lp_lock #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_lock (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (post_valid_q[LOCK_STAGE]),
+      .in_marker   (post_marker_q[LOCK_STAGE]),
+      .in_channel  (slot_rec_q[lock_tag].channel),
+      .in_sample   (slot_rec_q[lock_tag].sample),
+      .in_code_lock(slot_answer_q[lock_tag].code_lock),
+      .in_lock_rise(slot_rise_q[lock_tag]),
+      .lock_time   (lock_time)
+  );
+
   // Retire: write the outputs unless a session change killed the record
   assign retire_tag = post_tag_q[RETIRE_STAGE];
   assign retire = post_valid_q[RETIRE_STAGE];
@@ -694,104 +681,41 @@ module spt_lp
   assign retire_window = slot_cfg_q[retire_tag].boc_cfg.window;
   assign retire_answer = slot_answer_q[retire_tag];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        upd_valid_q[e] <= 1'b0;
-      end
-      stat_valid_q <= 1'b0;
-    end else begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        upd_valid_q[e] <= retire_dump && !retire_killed
-                       && (retire_rec.channel[CHANNEL_W-1:SLOT_W] == ENGINE_W'(e));
-      end
-      stat_valid_q <= retire_dump && !retire_killed;
-    end
-  end
-
-  // Record flags as the marker found them, kappa and the sine-BOC flags only for sine-BOC
-  always_comb begin
-    retire_flags                    = '0;
-    retire_flags[FLAG_CODE_LOCK]    = retire_answer.code_lock;
-    retire_flags[FLAG_CARRIER_LOCK] = retire_answer.carrier_lock;
-    retire_flags[FLAG_CYCLE_SLIP]   = retire_answer.slip;
-    retire_flags[FLAG_SATURATION]   = retire_answer.sat;
-    retire_flags[FLAG_PILOT]        = retire_pilot;
-    if (retire_boc) begin
-      retire_flags[FLAG_SIDE_PEAK] = retire_answer.side_peak;
-      retire_flags[FLAG_RECOVERY]  = retire_answer.recovery;
-      retire_flags[15:8]           = retire_answer.kappa;
-    end
-  end
-
-  assign retire_meas = '{
-          channel: retire_rec.channel,
-          session: retire_rec.session,
-          gen: retire_rec.gen,
-          sample : retire_rec.sample,
-          code_chip: retire_rec.code_chip,
-          code_frac: retire_rec.code_frac,
-          sec_index: retire_rec.sec_index,
-          carrier_phase: retire_rec.carrier_phase,
-          carrier_cycles: retire_rec.carrier_cycles,
-          carrier_rate: retire_rec.carrier_rate,
-          code_rate: retire_rec.code_rate,
-          corr_count: retire_rec.corr_count,
-          cn0: retire_answer.cn0,
-          flags: retire_flags
-      };
-
-  always_ff @(posedge clk) begin
-    upd_q <= '{
-        slot: retire_rec.channel[SLOT_W-1:0],
-        session: retire_rec.session,
-        apply_block: retire_rec.sample[SAMPLE_TAG_W-1:OFFSET_W] + BLOCK_TAG_W'(2),
-        code_rate: filter_code_rate,
-        carrier_rate: filter_carrier_rate,
-        code_step: retire_answer.step
-    };
-    stat_q <= '{
-        channel: retire_rec.channel,
-        session: retire_rec.session,
-        gen: retire_rec.gen,
-        code_lock: retire_answer.code_lock,
-        carrier_lock: retire_answer.carrier_lock,
-        side_peak: retire_answer.side_peak,
-        recovery: retire_answer.recovery,
-        failed: retire_answer.failed,
-        cn0: retire_answer.cn0
-    };
-  end
-
-  // Hold sine-BOC records for the dumps behind them, and send every record
-  spt_lp_hold #(
+  spt_lp_retire #(
+      .NUM_ENGINES (NUM_ENGINES),
       .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_hold (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .marker_valid  (retire_marker && !retire_killed),
-      .marker_rec    (retire_meas),
-      .marker_boc    (retire_boc),
-      .marker_window (retire_window),
-      .dump_valid    (retire_dump && !retire_killed && retire_boc),
-      .dump_channel  (retire_rec.channel),
-      .dump_lock     (retire_answer.code_lock),
-      .dump_side_peak(retire_answer.side_peak),
-      .sess_valid    (cfg.sess_valid),
-      .sess_channel  (cfg.sess_channel),
-      .out_valid     (rec.valid),
-      .out_rec       (rec.rec)
+  ) u_retire (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dump_valid  (retire_dump && !retire_killed),
+      .marker_valid(retire_marker && !retire_killed),
+      .record      (retire_rec),
+      .boc         (retire_boc),
+      .pilot       (retire_pilot),
+      .window      (retire_window),
+      .answer      (retire_answer),
+      .carrier_rate(filter_carrier_rate),
+      .code_rate   (filter_code_rate),
+      .lock_time   (lock_time),
+      .sess_valid  (cfg.sess_valid),
+      .sess_channel(cfg.sess_channel),
+      .upd_valid   (upd_valid),
+      .upd         (upd_out),
+      .stat_valid  (stat_valid),
+      .status      (stat_out),
+      .rec_valid   (rec.valid),
+      .rec         (rec.rec)
   );
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_upd
-    assign upd[e].valid = upd_valid_q[e];
-    assign upd[e].upd   = upd_q;
+    assign upd[e].valid = upd_valid[e];
+    assign upd[e].upd   = upd_out;
   end
 
   // The generation of a session notice is not needed here
   assign unused_sess_gen = ^cfg.sess_gen;
 
-  assign stat.valid      = stat_valid_q;
-  assign stat.status     = stat_q;
+  assign stat.valid      = stat_valid;
+  assign stat.status     = stat_out;
 
 endmodule

@@ -9,18 +9,18 @@ module spt_lp_filt
     input logic clk,
     input logic rst_n,
 
-    input logic                        in_valid,
-    input logic        [CHANNEL_W-1:0] in_channel,
-    input logic                        in_first,
-    input logic                        in_pilot,
-    input logic signed [  ANGLE_W-1:0] in_theta,
-    input logic signed [  ANGLE_W-1:0] in_phase_error,
-    input logic signed [         15:0] in_disc,
-    input logic                        in_hold,
-    input logic signed [         31:0] in_carrier_rate,
-    input coef_t                       in_coef        [NUM_COEF],
-    input logic        [         15:0] in_aid_scale,
-    input logic        [         31:0] in_code_nominal,
+    input logic                          in_valid,
+    input logic        [  CHANNEL_W-1:0] in_channel,
+    input logic                          in_first,
+    input logic                          in_pilot,
+    input logic signed [    ANGLE_W-1:0] in_theta,
+    input logic signed [    ANGLE_W-1:0] in_phase_error,
+    input logic signed [           15:0] in_disc,
+    input logic                          in_hold,
+    input logic signed [           31:0] in_carrier_rate,
+    input coef_t                         in_coef        [NUM_COEF],
+    input logic        [AID_SCALE_W-1:0] in_aid_scale,
+    input logic        [           31:0] in_code_nominal,
 
     output logic               out_valid,
     output logic signed [31:0] out_carrier_rate,
@@ -31,10 +31,21 @@ module spt_lp_filt
   localparam int unsigned STATE_W = 56;
   localparam int unsigned RATE_SHIFT = 24;
   localparam int unsigned PROD_W = 33;
-  localparam int unsigned PART_W = 25;
-  localparam int unsigned LATENCY = 18;
+  localparam int unsigned PART_W = 17;
+  localparam int unsigned LATENCY = FILTER_LATENCY;
   localparam int unsigned WRITE_STAGE = 11;
   localparam int unsigned ADDR_W = $clog2(NUM_CHANNELS);
+
+  // Aiding product in 8x8 parts, summed by diagonals of equal weight, then by pairs
+  localparam int unsigned RATE_BYTES = 4;
+  localparam int unsigned SCALE_BYTES = AID_SCALE_W / 8;
+  localparam int unsigned AID_PART_W = 17;
+  localparam int unsigned AID_DIAGS = RATE_BYTES + SCALE_BYTES - 1;
+  localparam int unsigned AID_DIAG_W = 19;
+  localparam int unsigned AID_PAIRS = AID_DIAGS / 2;
+  localparam int unsigned AID_PAIR_W = AID_DIAG_W + 8;
+  localparam int unsigned AID_LOW_W = 11;
+  localparam int unsigned AID_HIGH_W = 30;
 
   // Terms of the phase error and discriminator, then of the frequency error
   localparam int unsigned TERMS = 5;
@@ -57,92 +68,96 @@ module spt_lp_filt
     logic signed [ANGLE_W-1:0] theta;
   } loop_state_t;
 
-  // Mantissa times error in two 16x8 parts, low byte unsigned
-  function automatic part_t part_low(input logic [15:0] mant, input logic [7:0] x_low);
-    return $signed({1'b0, mant}) * $signed({1'b0, x_low});
+  // Mantissa times error in four 8x8 parts, only the high byte of the error signed
+  typedef struct packed {
+    part_t low_low;
+    part_t high_low;
+    part_t low_high;
+    part_t high_high;
+  } parts_t;
+
+  function automatic parts_t split_product(input logic [15:0] mant, input logic [15:0] x);
+    parts_t parts;
+    parts.low_low   = $signed({1'b0, mant[7:0]}) * $signed({1'b0, x[7:0]});
+    parts.high_low  = $signed({1'b0, mant[15:8]}) * $signed({1'b0, x[7:0]});
+    parts.low_high  = $signed({1'b0, mant[7:0]}) * $signed(x[15:8]);
+    parts.high_high = $signed({1'b0, mant[15:8]}) * $signed(x[15:8]);
+    return parts;
   endfunction
 
-  function automatic part_t part_high(input logic [15:0] mant, input logic signed [7:0] x_high);
-    return $signed({1'b0, mant}) * x_high;
+  function automatic product_t join_parts(input parts_t parts);
+    return product_t'($signed(parts.low_low)) + (product_t'($signed(parts.high_low)) <<< 8) +
+        (product_t'($signed(parts.low_high)) <<< 8) + (product_t'($signed(parts.high_high)) <<< 16);
   endfunction
 
-  function automatic product_t join_parts(input part_t high, input part_t low);
-    return (product_t'(high) <<< 8) + product_t'(low);
-  endfunction
-
-  logic                      valid_q          [ LATENCY];
+  logic                          valid_q         [   LATENCY];
 
   // Stage 1: inputs
-  logic        [ ADDR_W-1:0] channel_1;
-  logic                      first_1;
-  logic                      pilot_1;
-  logic signed [ANGLE_W-1:0] theta_1;
-  logic signed [ANGLE_W-1:0] phase_error_1;
-  logic signed [       15:0] disc_1;
-  logic                      hold_q           [     1:8];
-  logic signed [       31:0] carrier_rate_1;
-  coef_t                     coef_1           [NUM_COEF];
-  logic        [       15:0] aid_scale_1;
-  logic        [       31:0] code_nominal_1;
+  logic        [     ADDR_W-1:0] channel_1;
+  logic                          first_1;
+  logic                          pilot_1;
+  logic signed [    ANGLE_W-1:0] theta_1;
+  logic signed [    ANGLE_W-1:0] phase_error_1;
+  logic signed [           15:0] disc_1;
+  logic                          hold_q          [       1:8];
+  logic signed [           31:0] carrier_rate_1;
+  coef_t                         coef_1          [  NUM_COEF];
+  logic        [AID_SCALE_W-1:0] aid_scale_1;
+  logic        [           31:0] code_nominal_1;
 
   // Stages 2 to 5: errors, products and terms
-  loop_state_t               ram_rdata;
-  logic signed [ANGLE_W-1:0] theta_step;
-  coef_t                     coef_sel         [   TERMS];
-  logic signed [       15:0] error_sel        [   TERMS];
-  part_t                     part_high_2      [   TERMS];
-  part_t                     part_low_2       [   TERMS];
-  logic        [        4:0] shift_2          [   TERMS];
-  coef_t                     fll_coef_2       [       2];
-  logic signed [ANGLE_W-1:0] freq_error_2;
-  product_t                  product_3        [   TERMS];
-  logic        [        4:0] shift_3          [   TERMS];
-  part_t                     fll_high_3       [       2];
-  part_t                     fll_low_3        [       2];
-  logic        [        4:0] fll_shift_3      [       2];
-  state_word_t               term_4           [   TERMS];
-  product_t                  fll_product_4    [       2];
-  logic        [        4:0] fll_shift_4      [       2];
-  state_word_t               fll_term_5       [       2];
+  loop_state_t                   ram_rdata;
+  logic signed [    ANGLE_W-1:0] theta_step;
+  coef_t                         coef_sel        [     TERMS];
+  logic signed [           15:0] error_sel       [     TERMS];
+  parts_t                        parts_2         [     TERMS];
+  logic        [            4:0] shift_2         [     TERMS];
+  coef_t                         fll_coef_2      [         2];
+  logic signed [    ANGLE_W-1:0] freq_error_2;
+  product_t                      product_3       [     TERMS];
+  logic        [            4:0] shift_3         [     TERMS];
+  parts_t                        fll_parts_3     [         2];
+  logic        [            4:0] fll_shift_3     [         2];
+  state_word_t                   term_4          [     TERMS];
+  product_t                      fll_product_4   [         2];
+  logic        [            4:0] fll_shift_4     [         2];
+  state_word_t                   fll_term_5      [         2];
 
   // Delay lines from stage 2
-  state_word_t               w1_q             [       6];
-  state_word_t               w2_q             [       6];
-  state_word_t               dll_q            [       3];
-  logic signed [ANGLE_W-1:0] theta_q          [      10];
-  logic        [ ADDR_W-1:0] channel_q        [      10];
-  logic        [       15:0] aid_scale_q      [      12];
-  logic        [       31:0] code_nominal_q   [       7];
-  state_word_t               pll1_term_q      [       7];
-  state_word_t               pll2_term_5;
-  state_word_t               pll3_term_5;
-  state_word_t               dll1_term_q      [       2];
+  state_word_t                   w1_q            [         6];
+  state_word_t                   w2_q            [         6];
+  state_word_t                   dll_q           [         3];
+  logic signed [    ANGLE_W-1:0] theta_q         [        10];
+  logic        [     ADDR_W-1:0] channel_q       [        10];
+  logic        [AID_SCALE_W-1:0] aid_scale_q     [        12];
+  logic        [           31:0] code_nominal_q  [         7];
+  state_word_t                   pll1_term_q     [         7];
+  state_word_t                   pll2_term_5;
+  state_word_t                   pll3_term_5;
+  state_word_t                   dll1_term_q     [         2];
 
   // Sums, each ready two cycles after its operands
-  state_word_t               phase_sum_7;
-  state_word_t               rate_sum_7;
-  state_word_t               dll_next_6;
-  state_word_t               dll_sum_8;
-  state_word_t               w2_next_9;
-  state_word_t               w1_part_9;
-  state_word_t               w1_next_11;
-  state_word_t               carrier_sum_13;
-  state_word_t               w2_next_q        [       2];
-  state_word_t               dll_next_q       [       5];
+  state_word_t                   phase_sum_7;
+  state_word_t                   rate_sum_7;
+  state_word_t                   dll_next_6;
+  state_word_t                   dll_sum_8;
+  state_word_t                   w2_next_9;
+  state_word_t                   w1_part_9;
+  state_word_t                   w1_next_11;
+  state_word_t                   carrier_sum_13;
+  state_word_t                   w2_next_q       [         2];
+  state_word_t                   dll_next_q      [         5];
 
   // Code rate and carrier aiding
-  logic        [       31:0] code_base_q      [       9];
-  logic signed [       31:0] carrier_rate_13;
-  logic signed [       31:0] carrier_rate_q   [       4];
-  logic        [       15:0] aid_byte_14      [       3] [2];
-  logic signed [       16:0] aid_top_14       [       2];
-  logic        [       23:0] aid_low_low_15;
-  logic        [       23:0] aid_low_high_15;
-  logic signed [       24:0] aid_high_low_15;
-  logic signed [       24:0] aid_high_high_15;
-  logic        [       15:0] aid_low_16;
-  logic signed [       31:0] aid_high_16;
-  logic signed [       31:0] aid_upper_17;
+  logic        [           31:0] code_base_q     [         9];
+  logic signed [           31:0] carrier_rate_13;
+  logic signed [           31:0] carrier_rate_q  [         4];
+  logic signed [ AID_PART_W-1:0] aid_part_14     [RATE_BYTES] [SCALE_BYTES];
+  logic signed [ AID_DIAG_W-1:0] aid_diag        [ AID_DIAGS];
+  logic signed [ AID_DIAG_W-1:0] aid_diag_15     [ AID_DIAGS];
+  logic signed [ AID_PAIR_W-1:0] aid_pair_16     [ AID_PAIRS];
+  logic        [  AID_LOW_W-1:0] aid_low_17;
+  logic        [ AID_HIGH_W-1:0] aid_high_17;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,9 +219,8 @@ module spt_lp_filt
       dll_q[0]     <= ram_rdata.dll;
     end
     for (int t = 0; t < TERMS; t++) begin
-      part_high_2[t] <= part_high(coef_sel[t].mant, error_sel[t][15:8]);
-      part_low_2[t]  <= part_low(coef_sel[t].mant, error_sel[t][7:0]);
-      shift_2[t]     <= coef_sel[t].shift;
+      parts_2[t] <= split_product(coef_sel[t].mant, error_sel[t]);
+      shift_2[t] <= coef_sel[t].shift;
     end
     for (int s = 1; s < 6; s++) begin
       w1_q[s] <= w1_q[s-1];
@@ -222,12 +236,11 @@ module spt_lp_filt
   // Join the parts, start the frequency products
   always_ff @(posedge clk) begin
     for (int t = 0; t < TERMS; t++) begin
-      product_3[t] <= join_parts(part_high_2[t], part_low_2[t]);
+      product_3[t] <= join_parts(parts_2[t]);
       shift_3[t]   <= shift_2[t];
     end
     for (int f = 0; f < 2; f++) begin
-      fll_high_3[f]  <= part_high(fll_coef_2[f].mant, freq_error_2[15:8]);
-      fll_low_3[f]   <= part_low(fll_coef_2[f].mant, freq_error_2[7:0]);
+      fll_parts_3[f] <= split_product(fll_coef_2[f].mant, freq_error_2);
       fll_shift_3[f] <= fll_coef_2[f].shift;
     end
   end
@@ -238,7 +251,7 @@ module spt_lp_filt
       term_4[t] <= state_word_t'(product_3[t]) <<< shift_3[t];
     end
     for (int f = 0; f < 2; f++) begin
-      fll_product_4[f] <= join_parts(fll_high_3[f], fll_low_3[f]);
+      fll_product_4[f] <= join_parts(fll_parts_3[f]);
       fll_shift_4[f]   <= fll_shift_3[f];
     end
   end
@@ -368,15 +381,18 @@ module spt_lp_filt
     end
   end
 
-  // Multiply the carrier rate by the aiding scale in 8x8 parts
+  // Multiply the carrier rate by the aiding scale in 8x8 parts, the top rate byte signed
   always_ff @(posedge clk) begin
-    for (int c = 0; c < 3; c++) begin
-      for (int a = 0; a < 2; a++) begin
-        aid_byte_14[c][a] <= carrier_rate_13[c*8+:8] * aid_scale_q[11][a*8+:8];
+    for (int r = 0; r < RATE_BYTES; r++) begin
+      for (int a = 0; a < SCALE_BYTES; a++) begin
+        if (r == RATE_BYTES - 1) begin
+          aid_part_14[r][a] <= $signed(carrier_rate_13[r*8+:8]) *
+              $signed({1'b0, aid_scale_q[11][a*8+:8]});
+        end else begin
+          aid_part_14[r][a] <= $signed({1'b0, carrier_rate_13[r*8+:8]}) *
+              $signed({1'b0, aid_scale_q[11][a*8+:8]});
+        end
       end
-    end
-    for (int a = 0; a < 2; a++) begin
-      aid_top_14[a] <= $signed(carrier_rate_13[31:24]) * $signed({1'b0, aid_scale_q[11][a*8+:8]});
     end
     carrier_rate_q[0] <= carrier_rate_13;
     for (int s = 1; s < 4; s++) begin
@@ -384,28 +400,42 @@ module spt_lp_filt
     end
   end
 
-  // Join the parts into four 16x8 products
-  always_ff @(posedge clk) begin
-    aid_low_low_15   <= 24'(aid_byte_14[0][0]) + (24'(aid_byte_14[1][0]) << 8);
-    aid_low_high_15  <= 24'(aid_byte_14[0][1]) + (24'(aid_byte_14[1][1]) << 8);
-    aid_high_low_15  <= 25'(aid_byte_14[2][0]) + (25'(aid_top_14[0]) <<< 8);
-    aid_high_high_15 <= 25'(aid_byte_14[2][1]) + (25'(aid_top_14[1]) <<< 8);
+  // Sum the parts of equal weight, at most three to a diagonal
+  always_comb begin
+    for (int d = 0; d < AID_DIAGS; d++) begin
+      aid_diag[d] = '0;
+      for (int r = 0; r < RATE_BYTES; r++) begin
+        for (int a = 0; a < SCALE_BYTES; a++) begin
+          if (r + a == d) begin
+            aid_diag[d] = aid_diag[d] + AID_DIAG_W'(aid_part_14[r][a]);
+          end
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    aid_low_16  <= 16'((32'(aid_low_low_15) + (32'(aid_low_high_15) << 8)) >> 16);
-    aid_high_16 <= 32'(aid_high_low_15) + (32'(aid_high_high_15) <<< 8);
+    aid_diag_15 <= aid_diag;
   end
 
-  // Bits 47:16 of the product
+  // Join neighbouring diagonals, weights 2^0, 2^16 and 2^32
   always_ff @(posedge clk) begin
-    aid_upper_17 <= aid_high_16 + $signed({16'b0, aid_low_16});
+    for (int p = 0; p < AID_PAIRS; p++) begin
+      aid_pair_16[p] <= AID_PAIR_W'(aid_diag_15[2*p]) + (AID_PAIR_W'(aid_diag_15[2*p+1]) <<< 8);
+    end
   end
 
-  // Add the aiding, bits 47:24 of the product sign extended
+  // Bits 25:16 of the product with their carry, and the product above bit 26 without it
+  always_ff @(posedge clk) begin
+    aid_low_17  <= AID_LOW_W'(aid_pair_16[0][24:16]) + AID_LOW_W'(aid_pair_16[1][9:0]);
+    aid_high_17 <= AID_HIGH_W'(aid_pair_16[1] >>> 10) + (AID_HIGH_W'(aid_pair_16[2]) << 6);
+  end
+
+  // Add the aiding, bits 55:24 of the product
   always_ff @(posedge clk) begin
     out_carrier_rate <= carrier_rate_q[3];
-    out_code_rate    <= code_base_q[8] + 32'(aid_upper_17 >>> 8);
+    out_code_rate <= code_base_q[8] + {aid_high_17, aid_low_17[9:8]}
+        + (32'(aid_low_17[AID_LOW_W-1]) << 2);
   end
 
   assign out_valid = valid_q[LATENCY-1];

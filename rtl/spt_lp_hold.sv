@@ -32,8 +32,8 @@ module spt_lp_hold
   localparam int unsigned DEPTH = 4;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = PTR_W + 1;
-  // The stream unit needs five cycles for the beats of one record
-  localparam int unsigned SPACING = 5;
+  // The stream unit needs a cycle for each beat of a record
+  localparam int unsigned SPACING = REC_BEATS;
   localparam int unsigned GAP_W = $clog2(SPACING);
   localparam logic [LEVEL_W-1:0] PENDING_ROOM = LEVEL_W'(DEPTH - 3);
 

@@ -55,8 +55,8 @@ module spt_lp_pcf
   logic        [   TAG_W-1:0] tag_q;
   logic        [   MAG_W-1:0] prompt_q;
   logic signed [ ANGLE_W-1:0] theta_q;
-  logic        [   MAG_W-1:0] early_one_q;
-  logic        [   MAG_W-1:0] late_one_q;
+  logic        [   MAG_W-1:0] early_q;
+  logic        [   MAG_W-1:0] late_q;
   logic        [   MAG_W-1:0] pair_first_q;
   logic        [   SUM_W-1:0] pair_sum_q;
   diff_t                      energy_raw_q;
@@ -85,8 +85,6 @@ module spt_lp_pcf
   diff_t                      combo_raw_q;
   logic                       combo_early_q;
   logic                       combo_valid_q;
-  logic        [   MAG_W-1:0] combo_early;
-  logic        [   MAG_W-1:0] combo_late;
 
   logic        [   MAG_W-1:0] side_first_q;
   logic        [   MAG_W-1:0] side_q;
@@ -121,8 +119,6 @@ module spt_lp_pcf
           boc_q    <= in_boc;
           tag_q    <= in_tag;
         end
-        PASS_E1: early_one_q <= in_mag;
-        PASS_L1: late_one_q <= in_mag;
         PASS_AE, PASS_AL: mix_first_q <= in_mag;
         PASS_BE: mix_term_q <= term_early_q_val;
         PASS_BL: mix_term_q <= term_late_q_val;
@@ -207,11 +203,20 @@ module spt_lp_pcf
     mix_early_q   <= in_pass == PASS_BE;
     combo_raw_q   <= diff_t'(mix_sum_q) - diff_t'(mix_term_q);
     combo_early_q <= mix_early_q;
-    if (combo_valid_q && combo_early_q) begin
-      combo_early <= clamp_low(combo_raw_q);
+  end
+
+  // Early and late of the discriminator, E1 and L1 or the PCF combinations. The mode selects
+  // the write rather than the output, so that its fan-out stays off the divider's adders.
+  always_ff @(posedge clk) begin
+    if (in_valid && (in_pass == PASS_E1) && !boc_q) begin
+      early_q <= in_mag;
+    end else if (combo_valid_q && combo_early_q && boc_q) begin
+      early_q <= clamp_low(combo_raw_q);
     end
-    if (combo_valid_q && !combo_early_q) begin
-      combo_late <= clamp_low(combo_raw_q);
+    if (in_valid && (in_pass == PASS_L1) && !boc_q) begin
+      late_q <= in_mag;
+    end else if (combo_valid_q && !combo_early_q && boc_q) begin
+      late_q <= clamp_low(combo_raw_q);
     end
   end
 
@@ -235,8 +240,8 @@ module spt_lp_pcf
   assign out_tag          = tag_q;
   assign out_prompt       = prompt_q;
   assign out_theta        = theta_q;
-  assign out_early        = boc_q ? combo_early : early_one_q;
-  assign out_late         = boc_q ? combo_late : late_one_q;
+  assign out_early        = early_q;
+  assign out_late         = late_q;
   assign out_energy_early = energy_early;
   assign out_energy_late  = energy_late;
   assign out_side         = VEVL_ENABLE ? side_q : '0;

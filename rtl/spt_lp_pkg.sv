@@ -15,6 +15,7 @@ package spt_lp_pkg;
   localparam int unsigned COEF_W = $bits(coef_t);
   localparam int unsigned MODE_BOC_BIT = 0;
   localparam int unsigned MODE_PILOT_BIT = 1;
+  localparam int unsigned AID_SCALE_W = 24;
 
   // Sine-BOC words, in the order of their RAM
   localparam int unsigned EXT_WORDS = 4;
@@ -44,17 +45,17 @@ package spt_lp_pkg;
 
   // Fields of the configuration words that a record uses
   typedef struct packed {
-    logic        boc;
-    logic        pilot;
-    logic [31:0] code_nominal;
-    logic [15:0] aid_scale;
-    logic [7:0]  sig_thr;
-    logic [3:0]  avg_shift;
-    logic [7:0]  lock_on;
-    logic [7:0]  lock_off;
-    logic [15:0] pli_thr;
-    logic [7:0]  slip_thr;
-    boc_cfg_t    boc_cfg;
+    logic                   boc;
+    logic                   pilot;
+    logic [31:0]            code_nominal;
+    logic [AID_SCALE_W-1:0] aid_scale;
+    logic [7:0]             sig_thr;
+    logic [3:0]             avg_shift;
+    logic [7:0]             lock_on;
+    logic [7:0]             lock_off;
+    logic [15:0]            pli_thr;
+    logic [7:0]             slip_thr;
+    boc_cfg_t               boc_cfg;
   } lp_cfg_t;
 
   // CORDIC passes of a dump, VE and VL last so that a build without them stops early
@@ -81,6 +82,42 @@ package spt_lp_pkg;
   localparam int unsigned NOISE_FLOOR_W = NSAMP_W + POWER_W + 7 - NOISE_SHIFT;
   localparam logic signed [STEP_W-1:0] FIRST_OFFSET = -34'sd6442450944;
 
+  // Record fields kept from acceptance to retirement
+  typedef struct packed {
+    rec_kind_e                       kind;
+    logic [CHANNEL_W-1:0]            channel;
+    logic [SESSION_W-1:0]            session;
+    logic [GEN_W-1:0]                gen;
+    logic [SAMPLE_TAG_W-1:0] sample;
+    logic [31:0]                     code_rate;
+    logic signed [31:0]              carrier_rate;
+    logic [CODE_CHIP_W-1:0]          code_chip;
+    logic [31:0]                     code_frac;
+    logic [31:0]                     carrier_phase;
+    logic signed [31:0]              carrier_cycles;
+    logic [SEC_INDEX_W-1:0]          sec_index;
+    logic [CORR_COUNT_W-1:0]         corr_count;
+  } lp_rec_t;
+
+  // Monitor answer of a record
+  typedef struct packed {
+    logic                     code_lock;
+    logic                     carrier_lock;
+    logic [15:0]              cn0;
+    logic                     sat;
+    logic                     side_peak;
+    logic                     slip;
+    logic                     recovery;
+    logic signed [STEP_W-1:0] step;
+    logic                     failed;
+    logic [7:0]               kappa;
+  } mon_answer_t;
+
+  // Cycles from the input of the loop filters, and of the lock-time unit, to their results
+  localparam int unsigned FILTER_LATENCY = 18;
+  localparam int unsigned LOCK_LATENCY = 5;
+  localparam int unsigned LOCK_TIME_W = 32;
+
   // Take one base word into the settings of a record
   function automatic lp_cfg_t take_base(input lp_cfg_t cfg, input logic valid,
                                         input logic [BASE_INDEX_W-1:0] index,
@@ -94,7 +131,7 @@ package spt_lp_pkg;
           next.pilot = data[MODE_PILOT_BIT];
         end
         BASE_NOMINAL: next.code_nominal = data;
-        BASE_AID: next.aid_scale = data[15:0];
+        BASE_AID: next.aid_scale = data[AID_SCALE_W-1:0];
         BASE_MON0: begin
           next.sig_thr   = data[7:0];
           next.avg_shift = data[11:8];

@@ -13,7 +13,10 @@ module spt_lp_square #(
   localparam int unsigned SQUARE_W = 2 * WIDTH;
 
   logic [ CHUNK_W-1:0] chunk      [3];
-  logic [  PROD_W-1:0] product    [3] [3];
+  logic [  PROD_W-1:0] square_q   [3];
+  logic [  PROD_W-1:0] cross_10_q;
+  logic [  PROD_W-1:0] cross_21_q;
+  logic [  PROD_W-1:0] cross_20_q;
   logic [SQUARE_W-1:0] diagonal;
   logic [SQUARE_W-1:0] outer;
   logic [SQUARE_W-1:0] inner;
@@ -25,25 +28,24 @@ module spt_lp_square #(
   end
 
   // Six chunk products, each cross product once
-  always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      for (int j = 0; j < 3; j++) begin
-        product[i][j] = PROD_W'(chunk[i]) * PROD_W'(chunk[j]);
-      end
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 3; c++) begin
+      square_q[c] <= PROD_W'(chunk[c]) * PROD_W'(chunk[c]);
     end
+    cross_10_q <= PROD_W'(chunk[1]) * PROD_W'(chunk[0]);
+    cross_21_q <= PROD_W'(chunk[2]) * PROD_W'(chunk[1]);
+    cross_20_q <= PROD_W'(chunk[2]) * PROD_W'(chunk[0]);
   end
 
   // Squares side by side, the doubled cross products at their weights
-  assign diagonal = {product[2][2], product[1][1], product[0][0]};
-  assign outer = (SQUARE_W'(product[1][0]) << (CHUNK_W + 1))
-               | (SQUARE_W'(product[2][1]) << (3 * CHUNK_W + 1));
-  assign inner = SQUARE_W'(product[2][0]) << (2 * CHUNK_W + 1);
+  assign diagonal = {square_q[2], square_q[1], square_q[0]};
+  assign outer = (SQUARE_W'(cross_10_q) << (CHUNK_W + 1))
+               | (SQUARE_W'(cross_21_q) << (3 * CHUNK_W + 1));
+  assign inner = SQUARE_W'(cross_20_q) << (2 * CHUNK_W + 1);
 
-  // Reduce three words to two, then add them over two stages
-  always_ff @(posedge clk) begin
-    carry_save <= diagonal ^ outer ^ inner;
-    carry_word <= ((diagonal & outer) | (diagonal & inner) | (outer & inner)) << 1;
-  end
+  // Reduce three words to two in front of the adder's first stage
+  assign carry_save = diagonal ^ outer ^ inner;
+  assign carry_word = ((diagonal & outer) | (diagonal & inner) | (outer & inner)) << 1;
 
   spt_lp_add #(
       .WIDTH(SQUARE_W)

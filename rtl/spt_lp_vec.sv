@@ -24,9 +24,12 @@ module spt_lp_vec
 );
 
   localparam int unsigned PASSES = VEVL_ENABLE ? 13 : 11;
-  localparam int unsigned STAGES = 4;
+  localparam int unsigned STAGES = 5;
   localparam int unsigned HALF_W = ACC_W / 2;
   localparam int unsigned PART_W = HALF_W + 8;
+  localparam int unsigned QUARTERS = 4;
+  localparam int unsigned QUARTER_W = HALF_W / 2;
+  localparam int unsigned QUARTER_PROD_W = QUARTER_W + 9;
   localparam int unsigned MIX_W = ACC_W + 9;
 
   typedef enum logic [1:0] {
@@ -38,6 +41,7 @@ module spt_lp_vec
   typedef logic [PART_W-1:0] low_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [MIX_W-1:0] mix_t;
+  typedef logic signed [QUARTER_PROD_W-1:0] quarter_t;
 
   logic                  running_q;
   logic     [PASS_W-1:0] pass_q;
@@ -49,29 +53,40 @@ module spt_lp_vec
   cacc_t                 first_sel;
   cacc_t                 second_sel;
 
-  logic                  valid_q    [  1:STAGES];
-  logic     [ TAG_W-1:0] tag_s      [  1:STAGES];
-  logic     [PASS_W-1:0] pass_s     [  1:STAGES];
-  vec_op_e               op_s       [1:STAGES-1];
+  logic                  valid_q     [  1:STAGES];
+  logic     [ TAG_W-1:0] tag_s       [  1:STAGES];
+  logic     [PASS_W-1:0] pass_s      [  1:STAGES];
+  vec_op_e               op_s        [1:STAGES-1];
   cacc_t                 first_1;
-  cacc_t                 second_q   [       1:3];
+  cacc_t                 second_q    [       1:4];
   logic     [       7:0] kappa_1;
-  cacc_t                 plain_q    [       2:3];
-  low_t                  low_re_2;
-  low_t                  low_im_2;
-  part_t                 high_re_2;
-  part_t                 high_im_2;
-  mix_t                  mix_re_3;
-  mix_t                  mix_im_3;
+  cacc_t                 plain_q     [       2:4];
+  quarter_t              quarter_re_2[  QUARTERS];
+  quarter_t              quarter_im_2[  QUARTERS];
+  low_t                  low_re_3;
+  low_t                  low_im_3;
+  part_t                 high_re_3;
+  part_t                 high_im_3;
+  mix_t                  mix_re_4;
+  mix_t                  mix_im_4;
 
-  // k z1 + 256 z2 with k z1 in two 8 x 14 parts
-  function automatic low_t low_part(input logic [7:0] k, input logic [HALF_W-1:0] z_low);
-    return PART_W'(k) * PART_W'(z_low);
+  // k z1 + 256 z2 with k z1 in four 8 x 7 parts, joined into two 8 x 14 parts
+  function automatic quarter_t quarter_part(input logic [7:0] k, input logic [ACC_W-1:0] z,
+                                            input int unsigned index);
+    logic [QUARTER_W-1:0] chunk;
+    chunk = z[index*QUARTER_W+:QUARTER_W];
+    if (index == QUARTERS - 1) begin
+      return $signed({1'b0, k}) * $signed(chunk);
+    end
+    return $signed({1'b0, k}) * $signed({1'b0, chunk});
   endfunction
 
-  function automatic part_t high_part(input logic [7:0] k,
-                                      input logic signed [ACC_W-HALF_W-1:0] z_high);
-    return $signed({1'b0, k}) * z_high;
+  function automatic low_t low_part(input quarter_t lower, input quarter_t upper);
+    return low_t'(lower) + (low_t'(upper) << QUARTER_W);
+  endfunction
+
+  function automatic part_t high_part(input quarter_t lower, input quarter_t upper);
+    return part_t'(lower) + (part_t'(upper) <<< QUARTER_W);
   endfunction
 
   function automatic mix_t join_parts(input part_t high, input low_t low);
@@ -177,7 +192,7 @@ module spt_lp_vec
     for (int s = 2; s < STAGES; s++) begin
       op_s[s] <= op_s[s-1];
     end
-    for (int s = 2; s <= 3; s++) begin
+    for (int s = 2; s <= 4; s++) begin
       second_q[s] <= second_q[s-1];
     end
   end
@@ -190,27 +205,35 @@ module spt_lp_vec
     end else begin
       plain_q[2] <= first_1;
     end
-    low_re_2  <= low_part(kappa_1, first_1.re[HALF_W-1:0]);
-    low_im_2  <= low_part(kappa_1, first_1.im[HALF_W-1:0]);
-    high_re_2 <= high_part(kappa_1, first_1.re[ACC_W-1:HALF_W]);
-    high_im_2 <= high_part(kappa_1, first_1.im[ACC_W-1:HALF_W]);
+    for (int q = 0; q < QUARTERS; q++) begin
+      quarter_re_2[q] <= quarter_part(kappa_1, first_1.re, q);
+      quarter_im_2[q] <= quarter_part(kappa_1, first_1.im, q);
+    end
   end
 
-  // Join the parts
+  // Join the parts in pairs, then the pairs
   always_ff @(posedge clk) begin
     plain_q[3] <= plain_q[2];
-    mix_re_3   <= join_parts(high_re_2, low_re_2);
-    mix_im_3   <= join_parts(high_im_2, low_im_2);
+    low_re_3   <= low_part(quarter_re_2[0], quarter_re_2[1]);
+    low_im_3   <= low_part(quarter_im_2[0], quarter_im_2[1]);
+    high_re_3  <= high_part(quarter_re_2[2], quarter_re_2[3]);
+    high_im_3  <= high_part(quarter_im_2[2], quarter_im_2[3]);
+  end
+
+  always_ff @(posedge clk) begin
+    plain_q[4] <= plain_q[3];
+    mix_re_4   <= join_parts(high_re_3, low_re_3);
+    mix_im_4   <= join_parts(high_im_3, low_im_3);
   end
 
   // Add 256 z2 and scale by 2^-9
   always_ff @(posedge clk) begin
-    if (op_s[3] == OP_MIX) begin
-      out_re <= ACC_W'((mix_re_3 + (MIX_W'(second_q[3].re) <<< 8)) >>> 9);
-      out_im <= ACC_W'((mix_im_3 + (MIX_W'(second_q[3].im) <<< 8)) >>> 9);
+    if (op_s[4] == OP_MIX) begin
+      out_re <= ACC_W'((mix_re_4 + (MIX_W'(second_q[4].re) <<< 8)) >>> 9);
+      out_im <= ACC_W'((mix_im_4 + (MIX_W'(second_q[4].im) <<< 8)) >>> 9);
     end else begin
-      out_re <= plain_q[3].re;
-      out_im <= plain_q[3].im;
+      out_re <= plain_q[4].re;
+      out_im <= plain_q[4].im;
     end
   end
 

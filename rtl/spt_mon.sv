@@ -86,7 +86,7 @@ module spt_mon
   logic                           marker_q             [1:MARKER_STAGE];
   logic        [       TAG_W-1:0] tag_q                [        1:LAST];
   logic        [      ADDR_W-1:0] channel_q            [        1:LAST];
-  logic                           first_q              [           1:6];
+  logic                           first_q              [           1:5];
   logic                           boc_q                [          1:13];
   logic                           sat_q                [           1:4];
   logic        [             7:0] sig_thr_q            [           1:8];
@@ -103,13 +103,13 @@ module spt_mon
   logic        [       LOG_W-1:0] log_nsamp_2;
   logic signed [         LOG_W:0] log_rate_q           [          3:11];
   logic        [  POWER_SQ_W-1:0] power_3;
-  logic        [  POWER_SQ_W-1:0] power_q              [           4:6];
+  logic        [  POWER_SQ_W-1:0] power_q              [           4:5];
   logic        [     FLOOR_W-1:0] floor_8;
 
   // Cycle slips, sine-BOC tests and recovery
   logic                           slip_big_q           [           2:4];
   logic        [NUM_CHANNELS-1:0] slip_q;
-  logic                           reseed_q             [           5:6];
+  logic                           reseed_5;
   logic                           reseed_4;
   logic                           lock_before_q        [          5:13];
   logic                           present_13;
@@ -127,6 +127,9 @@ module spt_mon
   logic        [             7:0] marker_kappa;
   logic                           marker_recovery;
   logic                           reported_15;
+  logic                           reported_before_q    [          5:13];
+  logic                           lock_rise_14;
+  logic                           lock_rise_15;
   logic                           carrier_lock_15;
   logic        [       CN0_W-1:0] cn0_15;
   logic                           sat_15;
@@ -136,11 +139,10 @@ module spt_mon
   lock_state_t                    locks_q              [          4:13];
   logic                           state_sat_q          [          4:13];
   logic        [       CN0_W-1:0] cn0_4;
-  logic        [  POWER_SQ_W-1:0] pp_old_q             [           4:6];
+  logic        [  POWER_SQ_W-1:0] pp_old_q             [           4:5];
   logic        [       PLI_W-1:0] pli_old_4;
   logic signed [         PLI_W:0] pli_diff_4;
   logic signed [      DIFF_W-1:0] power_diff_5;
-  logic        [  POWER_SQ_W-1:0] power_step_6;
   logic        [  POWER_SQ_W-1:0] pp_base_6;
   logic        [  POWER_SQ_W-1:0] pp_add_6;
   logic        [  POWER_SQ_W-1:0] pp_8;
@@ -222,10 +224,8 @@ module spt_mon
     for (int s = 2; s <= 8; s++) begin
       sig_thr_q[s] <= sig_thr_q[s-1];
     end
-    for (int s = 2; s <= 6; s++) begin
-      first_q[s] <= first_q[s-1];
-    end
     for (int s = 2; s <= 5; s++) begin
+      first_q[s]     <= first_q[s-1];
       avg_shift_q[s] <= avg_shift_q[s-1];
       pli_thr_q[s]   <= pli_thr_q[s-1];
     end
@@ -269,10 +269,8 @@ module spt_mon
   );
 
   always_ff @(posedge clk) begin
-    power_q[4] <= power_3;
-    for (int s = 5; s <= 6; s++) begin
-      power_q[s] <= power_q[s-1];
-    end
+    power_q[4]  <= power_3;
+    power_q[5]  <= power_q[4];
     pli_in_q[2] <= PLI_W'(error_abs_1) << 8;
     for (int s = 3; s <= 4; s++) begin
       pli_in_q[s] <= pli_in_q[s-1];
@@ -308,7 +306,6 @@ module spt_mon
 
     // Carry the stored state, adding this dump's saturation flag
     pp_old_q[5] <= pp_old_q[4];
-    pp_old_q[6] <= pp_old_q[5];
     for (int s = 5; s <= 12; s++) begin
       locks_q[s] <= locks_q[s-1];
     end
@@ -335,16 +332,16 @@ module spt_mon
       .sum(power_diff_5)
   );
 
+  // Choose the operands a stage ahead, which keeps the fan-out of the seed choice off the adder
   always_ff @(posedge clk) begin
-    power_step_6 <= POWER_SQ_W'(power_diff_5 >>> avg_shift_q[5]);
-  end
-
-  assign pp_base_6 = (first_q[6] || reseed_q[6]) ? power_q[6] : pp_old_q[6];
-  assign pp_add_6  = (first_q[6] || reseed_q[6]) ? '0 : power_step_6;
-
-  always_ff @(posedge clk) begin
-    reseed_q[5] <= reseed_4;
-    reseed_q[6] <= reseed_q[5];
+    reseed_5 <= reseed_4;
+    if (first_q[5] || reseed_5) begin
+      pp_base_6 <= power_q[5];
+      pp_add_6  <= '0;
+    end else begin
+      pp_base_6 <= pp_old_q[5];
+      pp_add_6  <= POWER_SQ_W'(power_diff_5 >>> avg_shift_q[5]);
+    end
   end
 
   spt_lp_add #(
@@ -512,6 +509,8 @@ module spt_mon
         side_peak: boc_q[13] && !clean_13
     };
     reported_15 <= state_14.reported;
+    lock_rise_14 <= reported_13 && !reported_before_q[13];
+    lock_rise_15 <= lock_rise_14;
     carrier_lock_15 <= state_14.locks.carrier_lock;
     cn0_15 <= state_14.cn0;
     sat_15 <= state_14.sat;
@@ -532,10 +531,12 @@ module spt_mon
   end
 
   always_ff @(posedge clk) begin
-    present_13       <= present;
-    lock_before_q[5] <= locks_q[4].code_lock;
+    present_13           <= present;
+    lock_before_q[5]     <= locks_q[4].code_lock;
+    reported_before_q[5] <= reported_4;
     for (int s = 6; s <= 13; s++) begin
       lock_before_q[s] <= lock_before_q[s-1];
+      reported_before_q[s] <= reported_before_q[s-1];
     end
   end
 
@@ -605,6 +606,7 @@ module spt_mon
     mon.rsp_valid = (valid_q[MARKER_STAGE-1] && marker_q[MARKER_STAGE]) || dump_answer;
     mon.rsp_tag = dump_answer ? tag_q[LAST] : tag_q[MARKER_STAGE];
     mon.rsp_code_lock = dump_answer ? reported_15 : reported_4;
+    mon.rsp_lock_rise = dump_answer && lock_rise_15;
     mon.rsp_carrier_lock = dump_answer ? carrier_lock_15 : locks_q[MARKER_STAGE].carrier_lock;
     mon.rsp_cn0 = dump_answer ? cn0_15 : cn0_4;
     mon.rsp_sat = dump_answer ? sat_15 : state_sat_q[MARKER_STAGE];

@@ -37,6 +37,7 @@ interface spt_mon_if
   logic                        rsp_valid;
   logic        [    TAG_W-1:0] rsp_tag;
   logic                        rsp_code_lock;
+  logic                        rsp_lock_rise;
   logic                        rsp_carrier_lock;
   logic        [         15:0] rsp_cn0;
   logic                        rsp_sat;
@@ -77,6 +78,7 @@ interface spt_mon_if
       input rsp_valid,
       input rsp_tag,
       input rsp_code_lock,
+      input rsp_lock_rise,
       input rsp_carrier_lock,
       input rsp_cn0,
       input rsp_sat,
@@ -116,6 +118,7 @@ interface spt_mon_if
       output rsp_valid,
       output rsp_tag,
       output rsp_code_lock,
+      output rsp_lock_rise,
       output rsp_carrier_lock,
       output rsp_cn0,
       output rsp_sat,

@@ -65,7 +65,7 @@ module spt_mon_pcf
 
   logic                             valid_q         [ 1:LAST];
   logic        [        ADDR_W-1:0] channel_q       [ 1:LAST];
-  logic                             first_q         [    1:8];
+  logic                             first_q         [    1:7];
   logic        [               3:0] avg_shift_q     [    1:7];
   logic        [               7:0] lock_on_q       [   1:12];
   logic        [               7:0] lock_off_q      [   1:12];
@@ -90,10 +90,9 @@ module spt_mon_pcf
   // Energy and its average
   logic        [      SQUARE_W-1:0] square_early_3;
   logic        [      SQUARE_W-1:0] square_late_3;
-  logic        [      ENERGY_W-1:0] energy_q        [    6:8];
+  logic        [      ENERGY_W-1:0] energy_q        [    6:7];
   pcf_state_t                       old_q           [   4:12];
   logic signed [        DIFF_W-1:0] energy_diff_7;
-  logic        [      ENERGY_W-1:0] energy_step_8;
   logic        [      ENERGY_W-1:0] avg_base_8;
   logic        [      ENERGY_W-1:0] avg_add_8;
   logic        [      ENERGY_W-1:0] energy_avg_10;
@@ -137,10 +136,10 @@ module spt_mon_pcf
       channel_q[s] <= channel_q[s-1];
     end
     for (int s = 2; s <= 8; s++) begin
-      first_q[s]      <= first_q[s-1];
       energy_thr_q[s] <= energy_thr_q[s-1];
     end
     for (int s = 2; s <= 7; s++) begin
+      first_q[s]     <= first_q[s-1];
       avg_shift_q[s] <= avg_shift_q[s-1];
     end
     for (int s = 2; s <= 12; s++) begin
@@ -223,7 +222,6 @@ module spt_mon_pcf
     end
     energy_q[6] <= energy_5;
     energy_q[7] <= energy_q[6];
-    energy_q[8] <= energy_q[7];
   end
 
   // pa = pa + ((pe - pa) >>> AVG_SHIFT), or pe on the first dump
@@ -237,12 +235,11 @@ module spt_mon_pcf
       .sum(energy_diff_7)
   );
 
+  // Choose the operands a stage ahead, which keeps the fan-out of first off the adder
   always_ff @(posedge clk) begin
-    energy_step_8 <= ENERGY_W'(energy_diff_7 >>> avg_shift_q[7]);
+    avg_base_8 <= first_q[7] ? energy_q[7] : old_q[7].energy_avg;
+    avg_add_8  <= first_q[7] ? '0 : ENERGY_W'(energy_diff_7 >>> avg_shift_q[7]);
   end
-
-  assign avg_base_8 = first_q[8] ? energy_q[8] : old_q[8].energy_avg;
-  assign avg_add_8  = first_q[8] ? '0 : energy_step_8;
 
   spt_lp_add #(
       .WIDTH(ENERGY_W)

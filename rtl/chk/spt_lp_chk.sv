@@ -180,7 +180,7 @@ module spt_lp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     retire && retire_killed |=> !stat_valid && !rec_valid && (upd_vector == '0));
   a_rec_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |=> !rec_valid [* 4]);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |=> !rec_valid [* (REC_BEATS - 1)]);
 
 
   // The PCF vectors of one dump are through before the next dump starts
