@@ -520,7 +520,7 @@ package spt_lp_boc_pkg;
       bank.integ_word = {4'h0, 12'd0, 8'd1, 8'd1};
       bank.spacing = spacing_word();
       bank.code_nominal = 32'($rtoi(CHIP_HZ / SAMPLE_RATE * TWO_32));
-      bank.aid_word = {16'h0, 16'($rtoi(TWO_24 * CODE_PER_CARRIER + 0.5))};
+      bank.aid_word = {8'h0, 24'($rtoi(TWO_24 * CODE_PER_CARRIER + 0.5))};
       bank.kappa_word = {8'h0, 8'(kappa_step), 8'(kappa_track), 8'(kappa_pull)};
       bank.sig_thr = 8'(sig_thr);
       bank.avg_shift = 4'(avg_shift);
@@ -563,7 +563,7 @@ package spt_lp_boc_pkg;
       foreach (coef[k]) coef[k] = coef_value(bank.track[k]);
       kappa = real'(kappa_word) / 256.0;
       nominal = real'(bank.code_nominal);
-      aid_scale = real'(bank.aid_word[15:0]);
+      aid_scale = real'(bank.aid_word[23:0]);
       pilot = bank.pilot;
       first = 1'b1;
     endfunction

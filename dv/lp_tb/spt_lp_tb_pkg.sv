@@ -14,6 +14,9 @@ package spt_lp_tb_pkg;
   localparam real PI = 3.14159265358979;
   localparam real CARRIER_HZ = 1575.42e6;
   localparam real CHIP_HZ = 1.023e6;
+  localparam real L5_HZ = 1176.45e6;
+  localparam real E5B_HZ = 1207.14e6;
+  localparam real CHIP_10_HZ = 10.23e6;
   localparam real TABLE_GAIN = 6.45;
   localparam real TABLE_POWER = 42.0;
   localparam real ACC_LIMIT = 134217727.0;
@@ -49,6 +52,23 @@ package spt_lp_tb_pkg;
 
   function automatic logic [20:0] coef(int mant, int shift);
     return {5'(shift), 16'(mant)};
+  endfunction
+
+  // AID.SCALE of a chip rate on a carrier, code rate per carrier rate times 2^24
+  function automatic logic [23:0] aiding_scale(real chip_hz, real carrier_hz);
+    return 24'($rtoi(chip_hz / carrier_hz * 16777216.0 + 0.5));
+  endfunction
+
+  // Aiding words of real signals, and now and then any word (bits 31:24 are not used)
+  function automatic logic [31:0] draw_aid_word();
+    case ($urandom_range(0, 9))
+      0, 1, 2: return {8'h0, aiding_scale(CHIP_HZ, CARRIER_HZ)};
+      3, 4, 5: return {8'h0, aiding_scale(CHIP_10_HZ, L5_HZ)};
+      6: return {8'h0, aiding_scale(CHIP_10_HZ, E5B_HZ)};
+      7: return {8'($urandom), aiding_scale(CHIP_10_HZ, L5_HZ)};
+      8: return {8'h0, 24'($urandom_range(65536, 24'hFF_FFFF))};
+      default: return $urandom;
+    endcase
   endfunction
 
   // Loop settings of one configuration bank
@@ -94,8 +114,7 @@ package spt_lp_tb_pkg;
       spacing = 32'h8000_0000 >> $urandom_range(0, 3);
       spacing[31] = 1'b0;
       code_nominal = 32'($rtoi(CHIP_HZ / SAMPLE_RATE * TWO_32)) + 32'($urandom_range(0, 2000)) - 32'd1000;
-      aid_word = {16'h0, 16'd10894};
-      if (chance(20)) aid_word = $urandom;
+      aid_word = draw_aid_word();
       kappa_word = $urandom & 32'h00FF_FFFF;
       sig_thr = 8'($urandom_range(20, 64));
       avg_shift = 4'($urandom_range(0, 6));
@@ -726,13 +745,15 @@ package spt_lp_tb_pkg;
       if (mrec !== want)
         error($sformatf({"record of channel %0d: session %0d/%0d gen %0d/%0d sample %h/%h ",
                          "chip %0d/%0d frac %h/%h sec %0d/%0d phase %h/%h cycles %0d/%0d ",
-                         "crate %0d/%0d rate %h/%h ccount %h/%h cn0 %0d/%0d flags %h/%h (seen/expected)"},
+                         "crate %0d/%0d rate %h/%h ccount %h/%h cn0 %0d/%0d flags %h/%h ",
+                         "lock time %0d/%0d (seen/expected)"},
                         c, mrec.session, want.session, mrec.gen, want.gen, mrec.sample, want.sample,
                         mrec.code_chip, want.code_chip, mrec.code_frac, want.code_frac,
                         mrec.sec_index, want.sec_index, mrec.carrier_phase, want.carrier_phase,
                         mrec.carrier_cycles, want.carrier_cycles, mrec.carrier_rate,
                         want.carrier_rate, mrec.code_rate, want.code_rate, mrec.corr_count,
-                        want.corr_count, mrec.cn0, want.cn0, mrec.flags, want.flags));
+                        want.corr_count, mrec.cn0, want.cn0, mrec.flags, want.flags,
+                        mrec.lock_time, want.lock_time));
     endfunction
 
     function int outstanding();

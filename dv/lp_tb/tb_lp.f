@@ -27,6 +27,8 @@ rtl/spt_lp_square.sv
 rtl/spt_lp_vec.sv
 rtl/spt_lp_pcf.sv
 rtl/spt_lp_hold.sv
+rtl/spt_lp_lock.sv
+rtl/spt_lp_retire.sv
 rtl/spt_mon_pcf.sv
 rtl/spt_mon_rec.sv
 rtl/spt_mon_floor.sv

@@ -593,11 +593,13 @@ module tb_lp #(
     if (switches < 40) env.error("generations: too few generation switches");
   endtask
 
-  // lp_closed_loop: a behavioural engine turns the updates back into dumps
+  // lp_closed_loop: a behavioural engine turns the updates back into dumps, on L1 C/A and
+  // on BPSK-R(10) at L5, whose aiding scale needs more than 16 bits
   task automatic test_closed_loop();
     int active[$];
     int dumps;
-    real code_true [MAX_CHANNELS];
+    real chip_hz [MAX_CHANNELS];
+    real carrier_hz [MAX_CHANNELS];
     real worst_late;
     int locked;
     if (!$value$plusargs("dumps=%d", dumps)) dumps = 400;
@@ -611,11 +613,13 @@ module tb_lp #(
       c = active[i];
       ch = env.chan[c];
       bring_up(c);
+      chip_hz[c] = i % 2 == 0 ? CHIP_HZ : CHIP_10_HZ;
+      carrier_hz[c] = i % 2 == 0 ? CARRIER_HZ : L5_HZ;
       for (int b = 0; b < 2; b++) begin
         ch.bank[b].pilot = 1'b0;
         ch.bank[b].mode_word = 32'h0;
-        ch.bank[b].aid_word = 32'd10894;
-        ch.bank[b].code_nominal = 32'($rtoi(CHIP_HZ / SAMPLE_RATE * TWO_32));
+        ch.bank[b].aid_word = {8'h0, aiding_scale(chip_hz[c], carrier_hz[c])};
+        ch.bank[b].code_nominal = 32'($rtoi(chip_hz[c] / SAMPLE_RATE * TWO_32));
         ch.bank[b].sig_thr = 8'd40;
         ch.bank[b].avg_shift = 4'd3;
         ch.bank[b].lock_on = 8'd5;
@@ -647,7 +651,7 @@ module tb_lp #(
         lp_chan_stim ch;
         c = active[i];
         ch = env.chan[c];
-        closed_loop_dump(ch, k == 0, 20.0 + 5.0 * i, 1000.0 * (i - 3));
+        closed_loop_dump(ch, k == 0, 20.0 + 5.0 * i, 1000.0 * (i - 3), chip_hz[c], carrier_hz[c]);
       end
       wait_idle(0);
       if (env.verbose)
@@ -683,7 +687,8 @@ module tb_lp #(
   endtask
 
   // Behavioural engine: integrate the true errors over one dump, then apply the update
-  task automatic closed_loop_dump(lp_chan_stim ch, bit first, real doppler_error_hz, real doppler_hz);
+  task automatic closed_loop_dump(lp_chan_stim ch, bit first, real doppler_error_hz, real doppler_hz,
+                                 real chip_hz, real carrier_hz);
     longint unsigned start_sample;
     longint unsigned apply_sample;
     int nsamp;
@@ -706,10 +711,10 @@ module tb_lp #(
     c = ch.channel;
 
     carrier_rate_true = doppler_hz / SAMPLE_RATE;
-    code_rate_true = (CHIP_HZ + doppler_hz / 1540.0) / SAMPLE_RATE;
+    code_rate_true = (chip_hz + doppler_hz * chip_hz / carrier_hz) / SAMPLE_RATE;
     if (first) begin
       ch.carrier_rate = 32'($rtoi((doppler_hz + doppler_error_hz) / SAMPLE_RATE * TWO_32));
-      ch.code_rate = 32'($rtoi(CHIP_HZ / SAMPLE_RATE * TWO_32));
+      ch.code_rate = 32'($rtoi(chip_hz / SAMPLE_RATE * TWO_32));
       ch.last_dump = ch.last_sample;
       ch.started = 1'b1;
     end
@@ -781,6 +786,7 @@ module tb_lp #(
   endtask
 
   `include "tb_lp_boc_tests.svh"
+  `include "tb_lp_lock_tests.svh"
   `include "tb_lp_pullin.svh"
 
   // Test selection
@@ -810,6 +816,7 @@ module tb_lp #(
       "lp_cycle_slip": test_cycle_slip();
       "lp_pullin": test_pullin();
       "lp_accuracy": test_accuracy();
+      "lp_lock_time": test_lock_time();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(200);

@@ -210,6 +210,128 @@ module tb_lp_model_selftest;
     end
   endtask
 
+  // Check the lock time of records: set, wrap of the sample tag, clamp, loss, relock, new session
+  task automatic check_lock_time();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    dump_rec_t present;
+    dump_rec_t absent;
+    dump_rec_t marker;
+    logic [SAMPLE_TAG_W-1:0] lock_at;
+    $display("lp_model_selftest: lock time");
+    lp = new(64);
+    write_bank(lp, 30, 1'b0, 20000);
+    lp.cfg_write(30, 1'b0, CH_MON0 / 4, (1 << 24) | (1 << 16) | 16);
+    lp.cfg_write(30, 1'b0, CH_MODE / 4, 2);
+    lp.session(30, 8'd7, 1'b1, 4'd0);
+    present = make_dump(30, 7, 0, 0, 0, 0, 0, 1 << 20, 0, 2048, 60 * 512 * 256, 0);
+    absent = make_dump(30, 7, 0, 0, 0, 0, 0, 0, 0, 2048, 60 * 512 * 256, 0);
+    marker = '0;
+    marker.kind = REC_MARKER;
+    marker.channel = 30;
+    marker.session = 7;
+
+    // Lock set by a dump just below the wrap of the sample tag
+    lock_at = '1 - SAMPLE_TAG_W'(99);
+    present.sample = lock_at;
+    lp.process(present, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock set", stat.code_lock, 1);
+    marker.sample = lock_at;
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock time at the lock dump", mrec.lock_time, 0);
+    check("lock flag at the lock dump", mrec.flags[FLAG_CODE_LOCK], 1);
+    marker.sample = lock_at + SAMPLE_TAG_W'(150);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock time across the tag wrap", mrec.lock_time, 150);
+
+    // A later dump in lock keeps the lock sample
+    present.sample = SAMPLE_TAG_W'(60);
+    lp.process(present, has_upd, upd, has_stat, stat, has_rec, mrec);
+    marker.sample = lock_at + SAMPLE_TAG_W'(64'hFFFF_FFFE);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock time 2^32 - 2", mrec.lock_time, 64'hFFFF_FFFE);
+    marker.sample = lock_at + SAMPLE_TAG_W'(64'hFFFF_FFFF);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock time 2^32 - 1", mrec.lock_time, 64'hFFFF_FFFF);
+    marker.sample = lock_at + SAMPLE_TAG_W'(64'h1_0000_0005);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock time clamped past 2^32", mrec.lock_time, 64'hFFFF_FFFF);
+    marker.sample = lock_at + SAMPLE_TAG_W'(64'h100_0000_0000);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock time clamped at 2^40", mrec.lock_time, 64'hFFFF_FFFF);
+
+    // Lost, then set again by a later dump
+    absent.sample = SAMPLE_TAG_W'(4000);
+    lp.process(absent, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock lost", stat.code_lock, 0);
+    marker.sample = SAMPLE_TAG_W'(4100);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock time without lock", mrec.lock_time, 0);
+    present.sample = SAMPLE_TAG_W'(9000);
+    lp.process(present, has_upd, upd, has_stat, stat, has_rec, mrec);
+    present.sample = SAMPLE_TAG_W'(11000);
+    lp.process(present, has_upd, upd, has_stat, stat, has_rec, mrec);
+    marker.sample = SAMPLE_TAG_W'(11500);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock time after relock", mrec.lock_time, 2500);
+
+    // A new session starts from no lock
+    lp.session(30, 8'd8, 1'b1, 4'd0);
+    marker.session = 8;
+    marker.sample = SAMPLE_TAG_W'(11600);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("new session record", has_rec, 1);
+    check("lock time of a new session", mrec.lock_time, 0);
+    present.session = 8;
+    present.sample = SAMPLE_TAG_W'(13000);
+    lp.process(present, has_upd, upd, has_stat, stat, has_rec, mrec);
+    marker.sample = SAMPLE_TAG_W'(13001);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("lock time in the new session", mrec.lock_time, 1);
+  endtask
+
+  // Check the 24-bit aiding scale against the 16-bit one on the same loop
+  task automatic check_aid_scale();
+    spt_lp_model lp;
+    int want_rate[2];
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    $display("lp_model_selftest: aiding scale");
+    lp = new(64);
+    write_bank(lp, 12, 1'b0, 20000);
+    lp.cfg_write(12, 1'b0, CH_AID / 4, 32'hAB02_39E1);
+    lp.session(12, 8'd3, 1'b1, 4'd0);
+
+    // Rates of the filter steps with aid -1067 and -1241 (scale 145889) in place of -80 and -93
+    want_rate = '{114432669 + 80 - 1067, 114432807 + 93 - 1241};
+    lp.process(make_dump(12, 3, 0, 300000, 20000, 200000, 15000, 500000, 30000, 38400,
+                         60 * 512 * 256, -123456), has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("scale 145889 step 1 carrier rate", upd.carrier_rate, -122689);
+    check("scale 145889 step 1 code rate", longint'(upd.code_rate), want_rate[0]);
+    lp.process(make_dump(12, 3, 0, 310000, -20000, 190000, 15000, -40000, 520000, 38400,
+                         60 * 512 * 256, -123456), has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("scale 145889 step 2 carrier rate", upd.carrier_rate, -142675);
+    check("scale 145889 step 2 code rate", longint'(upd.code_rate), want_rate[1]);
+
+    // The largest scale gives aid = crate for a crate of -122689
+    lp = new(64);
+    write_bank(lp, 12, 1'b0, 20000);
+    lp.cfg_write(12, 1'b0, CH_AID / 4, 32'h00FF_FFFF);
+    lp.session(12, 8'd3, 1'b1, 4'd0);
+    lp.process(make_dump(12, 3, 0, 300000, 20000, 200000, 15000, 500000, 30000, 38400,
+                         60 * 512 * 256, -123456), has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("scale 2^24 - 1 code rate", longint'(upd.code_rate), 114432669 + 80 - 122689);
+  endtask
+
   initial begin
     spt_lp_model lp;
     bit has_upd;
@@ -285,6 +407,7 @@ module tb_lp_model_selftest;
     check("record flags", mrec.flags, 16'h0003);
     check("record chip", mrec.code_chip, 77);
     check("record ccount", mrec.corr_count, 12345);
+    check("record lock time from the dump of step 2", mrec.lock_time, 498);
     rec.session = 2;
     lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
     check("stale marker dropped", has_rec, 0);
@@ -319,9 +442,12 @@ module tb_lp_model_selftest;
     rec.gen = 0;
     lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
     check("pilot flag from the marker's generation", mrec.flags[FLAG_PILOT], 1);
+    check("lock time after the lock is lost", mrec.lock_time, 0);
 
     check_boc_arithmetic();
     check_recovery_steps();
+    check_lock_time();
+    check_aid_scale();
 
     $display("lp_model_selftest: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0) begin

@@ -19,6 +19,7 @@ package spt_lp_model_pkg;
   localparam longint unsigned CN0_SAMPLE_RATE = 38400000;
   localparam int CN0_SCALE = 771;
   localparam int unsigned COUNT_MAX = 255;
+  localparam longint unsigned LOCK_TIME_MAX = 64'hFFFF_FFFF;
 
   // First recovery offset, -1.5 chips in chips times 2^32
   localparam longint REC_FIRST_OFFSET = -64'sd6442450944;
@@ -202,6 +203,15 @@ package spt_lp_model_pkg;
     return q < 0 ? 0 : q;
   endfunction
 
+  // Samples from the lock dump to S, modulo 2^41, clamped to 32 bits
+  function automatic logic [31:0] lock_time(input logic [SAMPLE_TAG_W-1:0] lock_sample,
+                                            input logic [SAMPLE_TAG_W-1:0] sample);
+    logic [SAMPLE_TAG_W-1:0] distance;
+    distance = sample - lock_sample;
+    if (longint'(distance) > LOCK_TIME_MAX) return 32'hFFFF_FFFF;
+    return 32'(distance);
+  endfunction
+
   // Per-channel state
   class spt_lp_chan;
     lp_bank_t         bank[2];
@@ -239,6 +249,9 @@ package spt_lp_model_pkg;
     bit                   side_peak;
     bit                   side_high;
     int unsigned          lock_run;
+
+    // Epoch sample of the dump that last set reported code lock
+    logic [SAMPLE_TAG_W-1:0] lock_sample;
 
     // Recovery sequencer
     rec_phase_e           phase;
@@ -285,6 +298,7 @@ package spt_lp_model_pkg;
       saturation = 1'b0;
       slip = 1'b0;
       kappa = '0;
+      lock_sample = '0;
       held = 1'b0;
       held_rec = '0;
       clear_boc();
@@ -518,6 +532,9 @@ package spt_lp_model_pkg;
       mrec.flags[FLAG_PILOT] = cfg[LPW_MODE][1];
       ch.saturation = 1'b0;
       ch.slip = 1'b0;
+
+      // Lock time at S, which a held record keeps whatever its window finds
+      mrec.lock_time = mrec.flags[FLAG_CODE_LOCK] ? lock_time(ch.lock_sample, rec.sample) : 32'd0;
       if (!boc) begin
         released.push_back(mrec);
         return;
@@ -567,6 +584,7 @@ package spt_lp_model_pkg;
       logic signed [79:0] rhs;
       bit present;
       bit lock_before;
+      bit reported_before;
       bit carrier_before;
       logic [23:0] pe_abs;
       logic signed [24:0] pli_diff;
@@ -578,7 +596,7 @@ package spt_lp_model_pkg;
       logic signed [31:0] crate;
       logic signed [31:0] aid;
       logic [31:0] rate;
-      logic signed [47:0] aid_product;
+      longint aid_product;
       longint dll_sum;
       logic [31:0] pcf_e;
       logic [31:0] pcf_l;
@@ -688,6 +706,7 @@ package spt_lp_model_pkg;
 
       // Sine-BOC monitor tests, reported lock and recovery
       last.trigger = TRIGGER_NONE;
+      reported_before = ch.reported;
       energy = 0;
       energy_pass = 1'b0;
       energy_trip = 1'b0;
@@ -702,6 +721,7 @@ package spt_lp_model_pkg;
       end else begin
         ch.reported = ch.code_lock;
       end
+      if (ch.reported && !reported_before) ch.lock_sample = rec.sample;
 
       // Loop filters with the set chosen by carrier lock, or the wide set in recovery
       coef_base = (ch.carrier_lock && !recovering) ? LPW_COEF_TRACK : LPW_COEF_WIDE;
@@ -715,7 +735,7 @@ package spt_lp_model_pkg;
       ch.w1 = ch.w1 + ch.w2 + coef_term(cfg[coef_base + int'(COEF_PLL_K2)], pe)
             + coef_term(cfg[coef_base + int'(COEF_FLL_K1)], fe);
       crate = 32'((ch.w1 + coef_term(cfg[coef_base + int'(COEF_PLL_K1)], pe)) >>> 24);
-      aid_product = 48'(longint'(crate) * longint'(cfg[LPW_AID][15:0]));
+      aid_product = longint'(crate) * longint'(cfg[LPW_AID][23:0]);
       aid = 32'(aid_product >>> 24);
       if (recovering) begin
         rate = cfg[LPW_CODE_NOMINAL] + aid;

@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 """Sine-BOC dump stimulus for the loop-processor testbench."""
 import argparse
+import contextlib
+import os
 import sys
+import tempfile
 from pathlib import Path
 
 import numpy as np
@@ -12,6 +15,23 @@ import pcf_model  # noqa: E402
 
 GRID = 64
 CHANNELS = 64
+
+
+@contextlib.contextmanager
+def replace_file(path):
+    """Write a file under a temporary name and move it into place when complete.
+
+    Runs of the same test and seed share a stimulus folder, so a testbench that is
+    still reading a file must keep the whole old copy rather than see it rewritten."""
+    fd, temp = tempfile.mkstemp(dir=path.parent, prefix=f".{path.name}.")
+    try:
+        with os.fdopen(fd, "w") as out:
+            yield out
+        os.chmod(temp, 0o644)
+        os.replace(temp, path)
+    except BaseException:
+        os.unlink(temp)
+        raise
 
 
 def write_shape(path, M, delta):
@@ -25,7 +45,7 @@ def write_shape(path, M, delta):
     x = index / (M * GRID)
     tables = [pcf_model.received_correlation(shape, x, M) for shape in (first, last, boc)]
     root = pcf_model.NoiseSource(pcf_model.noise_covariance(M, delta)).root
-    with open(path, "w") as out:
+    with replace_file(path) as out:
         out.write(f"shape {M} {GRID} {low} {len(index)}\n")
         for row in zip(*tables):
             out.write(" ".join(f"{v:.9f}" for v in row) + "\n")
@@ -51,7 +71,7 @@ def draw_trials(count, seed, tau_max, freq_max, doppler_max):
 
 def write_trials(path, rows):
     """Index, seed, code error (chips), carrier phase (cycles), frequency error and Doppler (Hz)."""
-    with open(path, "w") as out:
+    with replace_file(path) as out:
         out.write(f"trials {len(rows)}\n")
         for index, seed, tau, phase, freq, doppler in rows:
             out.write(f"{index} {seed} {tau:.9f} {phase:.9f} {freq:.6f} {doppler:.6f}\n")
@@ -72,7 +92,7 @@ def write_noise(path, M, delta, trial_seeds, dumps, sigma):
         parts[..., 1::2] = noise.imag
         lines.append(np.rint(sigma * parts).astype(np.int64).reshape(-1, 14))
     values = np.concatenate(lines)
-    with open(path, "w") as out:
+    with replace_file(path) as out:
         out.write(f"noise {len(trial_seeds)} {dumps}\n")
         np.savetxt(out, values, fmt="%d")
 
