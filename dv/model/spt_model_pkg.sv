@@ -137,6 +137,7 @@ package spt_model_pkg;
     b[2] = {r.carrier_cycles, r.carrier_phase};
     b[3] = {r.code_rate, r.carrier_rate};
     b[4] = {r.flags, r.cn0, r.corr_count};
+    b[5] = {32'd0, r.lock_time};
   endfunction
 
   // Record fields from stream beats
@@ -158,7 +159,8 @@ package spt_model_pkg;
     r.flags = b[4][63:48];
     r.cn0 = b[4][47:32];
     r.corr_count = b[4][31:0];
-    unused = {23'd0, b[0][41], b[1][63:57], 33'd0};
+    r.lock_time = b[5][31:0];
+    unused = {23'd0, b[0][41], b[1][63:57], b[5][63:32], 1'b0};
   endfunction
 
   // Field-by-field differences of two records, empty when equal
@@ -184,6 +186,8 @@ package spt_model_pkg;
     if (exp.cn0 !== got.cn0) s = {s, $sformatf(" cn0 exp %0d got %0d;", exp.cn0, got.cn0)};
     if (exp.corr_count !== got.corr_count)
       s = {s, $sformatf(" ccount exp %0d got %0d;", exp.corr_count, got.corr_count)};
+    if (exp.lock_time !== got.lock_time)
+      s = {s, $sformatf(" lock_time exp %0d got %0d;", exp.lock_time, got.lock_time)};
     return s;
   endfunction
 
@@ -273,6 +277,9 @@ package spt_model_pkg;
     logic [3:0]           cause[NUM_CHANNELS];
     bit                   cause_known[NUM_CHANNELS];
     lp_status_t           lock[NUM_CHANNELS];
+    // Hand-over count at a channel's last stop by an error, which the block
+    // reports only once it has processed that block
+    longint               stop_block[NUM_CHANNELS];
 
     // Code RAM as written
     logic [31:0] code_mem[int];
@@ -362,6 +369,7 @@ package spt_model_pkg;
         cause[c] = '0;
         cause_known[c] = 1'b1;
         lock[c] = '0;
+        stop_block[c] = -1;
         exp_dump[c].delete();
         exp_upd[c].delete();
         exp_rec[c].delete();
@@ -376,6 +384,17 @@ package spt_model_pkg;
       blocks_handed = 0;
       settled = 1'b1;
       samples_quiet = 1'b1;
+    endfunction
+
+    // True while the block may not yet show an error stop of the last hand-over
+    function bit stop_pending(int unsigned c);
+      return !settled && stop_block[c] >= 0 && stop_block[c] + 1 == longint'(blocks_handed);
+    endfunction
+
+    function logic [63:0] pending_stops();
+      logic [63:0] r;
+      for (int c = 0; c < NUM_CHANNELS; c++) r[c] = stop_pending(c);
+      return r;
     endfunction
 
     function bit channel_built(int unsigned c);
@@ -598,6 +617,7 @@ package spt_model_pkg;
       cause[c] = why;
       cause_known[c] = 1'b1;
       chan_event[c] = 1'b1;
+      stop_block[c] = longint'(blocks_handed);
       if (why == CAUSE_PARITY) irq_sticky[IRQ_PARITY] = 1'b1;
       if (why == CAUSE_OVERRUN) irq_sticky[IRQ_OVERRUN] = 1'b1;
       lp.session(c, session[c], 1'b0, gen[c]);
@@ -734,6 +754,7 @@ package spt_model_pkg;
 
     function read_exp_t read_global(int unsigned a);
       read_exp_t r;
+      logic [63:0] pending;
       r.data = '0;
       r.mask = '1;
       r.resp = RESP_OKAY;
@@ -769,13 +790,22 @@ package spt_model_pkg;
           r.data = 32'(irq_status());
           r.mask = 32'h1F;
           if (!settled) r.mask = 32'h17;
+          if (pending_stops() != '0) r.mask = 32'h10;
         end
         REG_IRQ_ENABLE: begin
           r.data = 32'(irq_enable);
           r.mask = 32'h1F;
         end
-        REG_CHAN_EVENT_LO: r.data = chan_event[31:0];
-        REG_CHAN_EVENT_HI: r.data = chan_event[63:32];
+        REG_CHAN_EVENT_LO: begin
+          pending = pending_stops();
+          r.data = chan_event[31:0];
+          r.mask = ~pending[31:0];
+        end
+        REG_CHAN_EVENT_HI: begin
+          pending = pending_stops();
+          r.data = chan_event[63:32];
+          r.mask = ~pending[63:32];
+        end
         REG_RECORD_DROPS: begin
           r.data = record_drops;
           if (!settled) r.mask = '0;
@@ -813,6 +843,7 @@ package spt_model_pkg;
         r.mask = 32'h00FF_0F01;
         if (settled) r.mask[1] = 1'b1;
         if (cause_known[c]) r.mask[7:4] = 4'hF;
+        if (stop_pending(c)) r.mask = 32'h0000_0F00;
         return r;
       end
       return read_shadow(c, w);
@@ -980,7 +1011,21 @@ package spt_model_pkg;
       if (has_stat) lock[c] = stat;
       if (has_rec) expect_record(mrec);
       take_released();
-      if (has_stat && stat.failed) error_stop(c, CAUSE_RECOVERY_FAILED);
+      if (has_stat && stat.failed) begin
+        error_stop(c, CAUSE_RECOVERY_FAILED);
+        stop_engine(c);
+      end
+    endfunction
+
+    // The loop processor idles a channel: the engine stops it at its next context load
+    function void stop_engine(int unsigned c);
+      host_cmd_t cmd;
+      cmd = '0;
+      cmd.kind = CMD_STOP;
+      cmd.slot = SLOT_W'(c % CHANNELS_PER_ENGINE);
+      cmd.session = session[c];
+      cmd.gen = gen[c];
+      if (channel_built(c)) eng[c / CHANNELS_PER_ENGINE].command(cmd);
     endfunction
 
     function void expect_record(meas_rec_t mrec);

@@ -98,7 +98,7 @@ class spt_chan_scn;
 endclass
 
 // One configured channel
-class spt_chan;
+class spt_chan extends spt_truth;
   int unsigned channel;
   spt_chan_scn scn;
   spt_sig      sig;
@@ -111,12 +111,20 @@ class spt_chan;
   real         integ_samples;
   real         half_spacing;
   real         slope;
+  real         slope_wide;
+  real         slope_track;
+  int unsigned boc_m;
+  string       signal_name;
   int unsigned start_block;
   bit          open_loop;
+  // Handover code error added to the scenario's, chips
+  real         code_offset;
 
   function new(int unsigned channel);
+    super.new();
     this.channel = channel;
     integ_epochs = 1;
+    code_offset = 0.0;
   endfunction
 
   // Signal and words from the scenario: short test codes of 63 or 511 chips an epoch
@@ -164,6 +172,10 @@ class spt_chan;
     integ_samples = real'(epoch_len * integ_epochs) / chips_per_sample;
     half_spacing = fast ? 0.45 : 0.25;
     slope = synth.disc_slope(chips_per_sample, half_spacing);
+    slope_wide = slope;
+    slope_track = slope;
+    boc_m = 0;
+    signal_name = $sformatf("BPSK-R(%0d)", fast ? 10 : 1);
 
     foreach (cfg[w]) cfg[w] = '0;
     cfg[CH_MODE / 4] = {30'd0, scn.pilot, 1'b0};
@@ -190,10 +202,12 @@ class spt_chan;
     cfg[W_REC1] = {8'd0, 8'd4, 8'd10, 8'd40};
   endfunction
 
+  // Scale of AID, 24 bits
   function int unsigned aid_scale(real ratio);
-    longint s;
+    longint s, limit;
+    limit = (longint'(1) << 24) - 1;
     s = longint'(ratio * 16777216.0 + 0.5);
-    return s > 65535 ? 65535 : int'(s);
+    return s > limit ? int'(limit) : int'(s);
   endfunction
 
   // Coefficients for this integration time and discriminator slope:
@@ -217,7 +231,7 @@ class spt_chan;
     real p, frac, ph, dopp, rate;
     start_block = block;
     n0 = longint'(block) * BLOCK_SAMPLES;
-    p = sig.code_phase(real'(n0)) + real'(scn.code_err_mchip) / 1000.0;
+    p = sig.code_phase(real'(n0)) + real'(scn.code_err_mchip) / 1000.0 + code_offset;
     k = longint'($floor(p));
     frac = p - real'(k);
     dopp = sig.doppler_at(real'(n0)) + real'(scn.doppler_err_hz);
@@ -250,6 +264,10 @@ class spt_chan;
     cfg[CH_CODE_NOMINAL / 4] = 32'(r);
     cfg[CH_AID / 4] = '0;
     slope = synth.disc_slope(chips_per_sample, half_spacing);
+    if (boc_m == 0) begin
+      slope_wide = slope;
+      slope_track = slope;
+    end
     set_integ(integ_epochs, wide, track);
   endfunction
 
@@ -258,9 +276,72 @@ class spt_chan;
     integ_epochs = epochs;
     integ_samples = real'(epoch_len * integ_epochs) / chips_per_sample;
     cfg[CH_INTEG / 4][7:0] = 8'(epochs);
-    set_gains(CH_COEF_TRACK / 4, track, slope);
-    set_gains(CH_COEF_WIDE / 4, wide, slope);
+    set_gains(CH_COEF_TRACK / 4, track, slope_track);
+    set_gains(CH_COEF_WIDE / 4, wide, slope_wide);
   endfunction
+
+  // Sine-BOC(m, n) with M = 2m/n on a signal built by build_code. Kappa ramps from
+  // 0 to 0.3 in steps of 1/32; each coefficient set is scaled to the PCF slope at its
+  // kappa, 2 / (2w - 2hs) with the half-width w = (1 - k) / (M (2 - k)).
+  function void set_boc(int unsigned m, int unsigned n, real half_spacing_chips, loop_gains_t wide,
+                        loop_gains_t track);
+    int unsigned pull, rise, step;
+    boc_m = 2 * m / n;
+    sig.boc_m = int'(boc_m);
+    signal_name = $sformatf("BOC(%0d,%0d)", m, n);
+    half_spacing = half_spacing_chips;
+    pull = 0;
+    rise = 77;
+    step = 8;
+    cfg[CH_MODE / 4] = {24'd0, 4'(boc_m), 2'd0, scn.pilot, 1'b1};
+    cfg[CH_SPACING / 4] = 32'(longint'(half_spacing * TWO_POW_32 + 0.5));
+    cfg[CH_KAPPA / 4] = {8'd0, 8'(step), 8'(rise), 8'(pull)};
+    slope_wide = pcf_slope(pull);
+    slope_track = pcf_slope(rise);
+    set_boc_monitor();
+    set_gains(CH_COEF_TRACK / 4, track, slope_track);
+    set_gains(CH_COEF_WIDE / 4, wide, slope_wide);
+  endfunction
+
+  virtual function bit boc();
+    return boc_m != 0;
+  endfunction
+
+  // Half-width of the PCF main peak at kappa k (Q0.8), chips
+  virtual function real pcf_half_width(int unsigned k);
+    real kappa;
+    kappa = real'(k) / 256.0;
+    return (1.0 - kappa) / (real'(boc_m) * (2.0 - kappa));
+  endfunction
+
+  function real pcf_slope(int unsigned k);
+    return 2.0 / (2.0 * pcf_half_width(k) - 2.0 * half_spacing);
+  endfunction
+
+  // Monitor of a sine-BOC channel. The energy test passes at the main peak with
+  // E/P^2 of 0.72 (M 2) and 0.18 (M 4) against 0 on a side peak, so its threshold
+  // is 0.375 and 0.0625. For M 6 and above the main peak gives under 1/16 and the
+  // test is left open (0). VE and VL read 1 - 1/M of P on the main peak and more
+  // than P on a side peak, so the watchdog threshold is 1.0. Far from the signal
+  // about two dumps in three are side-high, so WAIT grows with the sweep to let
+  // the watchdog count drain after a return.
+  function void set_boc_monitor();
+    int unsigned energy_thr, rec_step, count, pull, wait_dumps;
+    energy_thr = boc_m == 2 ? 6 : (boc_m == 4 ? 1 : 0);
+    cfg[W_MON2] = {8'd51, 8'd3, 8'd16, 8'(energy_thr)};
+    cfg[CH_MON1 / 4] = {8'd0, 8'd1, 16'd5243};
+
+    // Widest sweep step under the half-width at the pull-in kappa, covering 3 chips
+    pull = cfg[CH_KAPPA / 4][7:0];
+    rec_step = (65536 * (256 - pull) - 1) / (boc_m * (512 - pull));
+    if (rec_step > 12288) rec_step = 12288;
+    count = (3 * 65536 + rec_step - 1) / rec_step + 1;
+    cfg[W_REC0] = {4'd3, 4'd2, 8'(count), 16'(rec_step)};
+    wait_dumps = 40 + 3 * (count - 17);
+    if (wait_dumps > 255) wait_dumps = 255;
+    cfg[W_REC1] = {8'd0, 8'd4, 8'd10, 8'(wait_dumps)};
+  endfunction
+
 
   // Code phase of the truth that puts an integration boundary half a sample
   // before sample e, so that a handover from the truth dumps first at e
@@ -294,7 +375,7 @@ class spt_chan;
   endfunction
 
   // Code error of a record against the truth at its sample, chips
-  function real code_error(meas_rec_t r);
+  virtual function real code_error(meas_rec_t r);
     longint s;
     real truth, seen, e;
     s = longint'(r.sample[SAMPLE_TAG_W-1:OFFSET_W]) * BLOCK_SAMPLES + longint'(r.sample[OFFSET_W-1:0]);

@@ -1,5 +1,20 @@
 // Scoreboard: expected against seen, per channel and in order
 
+// Truth of a channel's signal, for checks on its records
+class spt_truth;
+  virtual function bit boc();
+    return 1'b0;
+  endfunction
+
+  virtual function real code_error(meas_rec_t r);
+    return 0.0;
+  endfunction
+
+  virtual function real pcf_half_width(int unsigned k);
+    return 0.0;
+  endfunction
+endclass
+
 class spt_scoreboard;
   spt_model model;
   int unsigned errors;
@@ -23,6 +38,15 @@ class spt_scoreboard;
   int unsigned n_records;
   int unsigned n_reads;
   int unsigned n_writes;
+
+  // Sine-BOC channels with a known truth: lock is never reported off the main
+  // peak without the side-peak flag
+  spt_truth    truth[int unsigned];
+  int unsigned peak_checked;
+  int unsigned peak_off;
+  int unsigned peak_off_flagged;
+  int unsigned peak_exceptions;
+  int unsigned peak_exceptions_recovery;
 
   function new(spt_model model);
     this.model = model;
@@ -143,6 +167,31 @@ class spt_scoreboard;
     d = diff_meas(exp, got, flag_mask);
     if (d != "") fail($sformatf("stream record channel %0d sample %s:%s", c, tag_str(exp.sample), d));
     seen_rec[c].push_back(got);
+    check_main_peak(got);
+  endfunction
+
+  // True code error of a record against the PCF half-width at its kappa
+  function void check_main_peak(meas_rec_t r);
+    spt_truth ch;
+    real error, width;
+    if (!truth.exists(r.channel)) return;
+    ch = truth[r.channel];
+    if (!ch.boc()) return;
+    error = ch.code_error(r);
+    if (error < 0.0) error = -error;
+    width = ch.pcf_half_width(r.flags[15:8]);
+    peak_checked++;
+    if (error <= width) return;
+    peak_off++;
+    if (r.flags[FLAG_SIDE_PEAK]) begin
+      peak_off_flagged++;
+    end else if (r.flags[FLAG_CODE_LOCK]) begin
+      peak_exceptions++;
+      if (r.flags[FLAG_RECOVERY]) peak_exceptions_recovery++;
+      fail($sformatf("record channel %0d sample %s: code lock without the side-peak flag, true code error %0.4f chip beyond the half-width %0.4f (kappa %0d, flags %04h%s)",
+                     r.channel, tag_str(r.sample), ch.code_error(r), width, r.flags[15:8], r.flags,
+                     r.flags[FLAG_RECOVERY] ? ", in recovery" : ""));
+    end
   endfunction
 
   // Every expected transaction has been seen

@@ -7,13 +7,14 @@ localparam real CARRIER_L1 = 1575.42e6;
 localparam real TWO_PI = 6.283185307179586;
 localparam real TWO_POW_32 = 4294967296.0;
 
-// Front-end filter: 4 MHz double-sided pass band, run at four times the
-// sample rate so that the correlation peak of fast codes stays smooth
+// Front-end filter: 4 MHz double-sided pass band unless a test sets another,
+// run at four times the sample rate so that the correlation peak of fast codes
+// stays smooth
 localparam int OVERSAMPLE = 4;
 localparam real RAW_RATE = SAMPLE_RATE * OVERSAMPLE;
 localparam int FIR_HALF = 128;
 localparam int FIR_TAPS = 2 * FIR_HALF + 1;
-localparam real FIR_CUTOFF = 2.0e6;
+localparam real FILTER_DEFAULT = 4.0e6;
 
 // Noise after the filter, in level units
 localparam real NOISE_SIGMA_OUT = 3.5;
@@ -84,6 +85,8 @@ class spt_sig;
   real         mp_delay;
   real         mp_amp;
   real         mp_phase;
+  // Sub-chips of a sine-BOC chip (M = 2m/n), 0 for BPSK-R
+  int          boc_m;
 
   // Code rate in chips per sample at sample n, code Doppler from the carrier
   // True code phase at sample n (fractional between samples), unwrapped chips
@@ -125,17 +128,30 @@ class spt_sig;
     return v * data_sign(longint'($floor(p / real'(bit_chips))));
   endfunction
 
+  // Sine-phased subcarrier at code phase p: +1 on even sub-chips, -1 on odd
+  function int subcarrier(real p);
+    longint u;
+    if (boc_m == 0) return 1;
+    u = longint'($floor(wrap_unit(p) * real'(boc_m)));
+    return u % 2 == 0 ? 1 : -1;
+  endfunction
+
+  // Chip level times subcarrier
+  function int symbol_at(real p);
+    return level_at(p) * subcarrier(p);
+  endfunction
+
   // Complex baseband contribution at sample n
   function void value(real n, output real re, output real im);
     real p, ph, a;
     p = code_phase(n);
     ph = TWO_PI * wrap_unit(carrier_phase(n));
-    a = amplitude * real'(level_at(p));
+    a = amplitude * real'(symbol_at(p));
     re = a * $cos(ph);
     im = a * $sin(ph);
     if (mp_on) begin
       real a2, ph2;
-      a2 = amplitude * mp_amp * real'(level_at(p - mp_delay));
+      a2 = amplitude * mp_amp * real'(symbol_at(p - mp_delay));
       ph2 = ph + mp_phase;
       re += a2 * $cos(ph2);
       im += a2 * $sin(ph2);
@@ -171,7 +187,9 @@ class spt_synth;
   spt_rng rng;
   spt_sig sigs[$];
   real    taps[FIR_TAPS];
+  real    bandwidth;
   real    noise_sigma;
+  real    noise_rate;
   real    ring_re[FIR_TAPS];
   real    ring_im[FIR_TAPS];
   longint raw_next;
@@ -180,17 +198,32 @@ class spt_synth;
   int     clips;
 
   function new(longint seed);
-    real sum, sq;
     this.seed = seed;
     rng = new(seed);
+    set_filter(FILTER_DEFAULT);
+    restart();
+  endfunction
+
+  // Front-end filter of a double-sided pass band in Hz, or none for 0. Call it
+  // before channels take their amplitudes and before the first sample.
+  function void set_filter(real bandwidth_hz);
+    real sum, sq, cutoff;
+    bandwidth = bandwidth_hz;
+    if (bandwidth_hz <= 0.0) begin
+      foreach (taps[k]) taps[k] = k == FIR_HALF ? 1.0 : 0.0;
+      noise_sigma = NOISE_SIGMA_OUT;
+      noise_rate = SAMPLE_RATE;
+      return;
+    end
 
     // Design the taps: Hamming-windowed sinc, unit gain at DC
+    cutoff = bandwidth_hz / 2.0;
     sum = 0.0;
     for (int k = 0; k < FIR_TAPS; k++) begin
       real x, h;
       x = real'(k - FIR_HALF);
-      if (k == FIR_HALF) h = 2.0 * FIR_CUTOFF / RAW_RATE;
-      else h = $sin(TWO_PI * FIR_CUTOFF / RAW_RATE * x) / (3.141592653589793 * x);
+      if (k == FIR_HALF) h = 2.0 * cutoff / RAW_RATE;
+      else h = $sin(TWO_PI * cutoff / RAW_RATE * x) / (3.141592653589793 * x);
       h = h * (0.54 + 0.46 * $cos(TWO_PI * x / real'(FIR_TAPS - 1)));
       taps[k] = h;
       sum += h;
@@ -201,12 +234,17 @@ class spt_synth;
       sq += taps[k] * taps[k];
     end
     noise_sigma = NOISE_SIGMA_OUT / $sqrt(sq);
-    restart();
+    noise_rate = RAW_RATE;
+  endfunction
+
+  function string filter_str();
+    if (bandwidth <= 0.0) return "no front-end filter";
+    return $sformatf("front-end filter %0d MHz double-sided", int'(bandwidth / 1.0e6));
   endfunction
 
   // Signal amplitude for a C/N0 in dB-Hz, referred to the noise before the filter
   function real amplitude_for(real cn0_dbhz);
-    return $sqrt($pow(10.0, cn0_dbhz / 10.0) * 2.0 * noise_sigma * noise_sigma / RAW_RATE);
+    return $sqrt($pow(10.0, cn0_dbhz / 10.0) * 2.0 * noise_sigma * noise_sigma / noise_rate);
   endfunction
 
   // Correlation of the filtered code with an ideal replica at offset tau chips
@@ -288,6 +326,15 @@ class spt_synth;
     real acc_re, acc_im;
     longint first;
     int slot;
+
+    // Without a filter the sample is the signal at its own instant
+    if (bandwidth <= 0.0) begin
+      raw(OVERSAMPLE * next_n, acc_re, acc_im);
+      i = quantize(acc_re);
+      q = quantize(acc_im);
+      next_n++;
+      return;
+    end
     while (raw_next <= OVERSAMPLE * next_n + FIR_HALF) begin
       slot = int'(floor_mod(raw_next, FIR_TAPS));
       raw(raw_next, ring_re[slot], ring_im[slot]);

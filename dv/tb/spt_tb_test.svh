@@ -169,6 +169,66 @@ class spt_test;
     end
   endtask
 
+  // Position (from 1) of a channel's dump at sample e among the dumps of a session, 0 if none
+  function int dump_index(int unsigned c, logic [SESSION_W-1:0] session, longint e);
+    int index;
+    index = 0;
+    for (int k = 0; k < env.sb.seen_recs[c].size(); k++) begin
+      dump_rec_t d;
+      d = env.sb.seen_recs[c][k];
+      if (d.kind != REC_DUMP || d.session != session) continue;
+      index++;
+      if (sample_of(d.sample) == e) return index;
+    end
+    return 0;
+  endfunction
+
+  // Lock time of a channel's records against its own dumps on the dump bus. A
+  // nonzero lock time points back to the epoch sample of a dump of the record's
+  // session, no earlier than its LOCK_ON-th. From record first_held on, where lock
+  // holds, it grows by the samples between records. A BPSK-R record's lock flag is
+  // the lock at S, so there the two agree (lock time 0 with the flag only for a
+  // dump on S).
+  function void check_lock_time(spt_chan ch, int first_held);
+    int unsigned c, lock_on, pointed, grown;
+    c = ch.channel;
+    lock_on = ch.cfg[CH_MON0 / 4][23:16];
+    pointed = 0;
+    grown = 0;
+    for (int k = 0; k < env.sb.seen_rec[c].size(); k++) begin
+      meas_rec_t r, prior;
+      longint s, e;
+      int index;
+      r = env.sb.seen_rec[c][k];
+      s = sample_of(r.sample);
+      if (ch.boc_m == 0)
+        check(r.flags[FLAG_CODE_LOCK] == (r.lock_time != 0) ||
+              (r.flags[FLAG_CODE_LOCK] && dump_index(c, r.session, s) > 0),
+              $sformatf("channel %0d record at %0d: lock time %0d with code-lock flag %b", c, s, r.lock_time,
+                        r.flags[FLAG_CODE_LOCK]));
+      if (r.lock_time != 0) begin
+        e = s - longint'(r.lock_time);
+        index = dump_index(c, r.session, e);
+        check(index >= int'(lock_on),
+              $sformatf("channel %0d record at %0d: lock time %0d points to sample %0d, dump %0d of session %0d (LOCK_ON %0d)",
+                        c, s, r.lock_time, e, index, r.session, lock_on));
+        pointed++;
+      end
+      if (first_held < 0 || k <= first_held) continue;
+      prior = env.sb.seen_rec[c][k - 1];
+
+      // A sine-BOC record's flag covers its window, so lock may first be reported after S
+      if (ch.boc_m != 0 && prior.lock_time == 0) continue;
+      check(longint'(r.lock_time) - longint'(prior.lock_time) == s - sample_of(prior.sample),
+            $sformatf("channel %0d: lock time %0d at %0d after %0d at %0d, while lock holds", c, r.lock_time, s,
+                      prior.lock_time, sample_of(prior.sample)));
+      grown++;
+    end
+    note($sformatf("channel %0d: %0d lock times point to a dump of their session, %0d grow by the record distance",
+                   c, pointed, grown));
+    check(first_held < 0 || grown > 0, $sformatf("channel %0d: no pair of records with lock held", c));
+  endfunction
+
   // Code errors of every record, for the log
   function void trace_errors(spt_chan ch);
     string s;

@@ -19,6 +19,13 @@ function automatic spt_test make_test(string name, spt_env env);
   spt_test_reset_random reset_random;
   spt_test_c_header c_header;
   spt_test_mon_regs mon_regs;
+  spt_test_boc_track boc_track;
+  spt_test_boc_side_peak side_peak;
+  spt_test_boc_far_handover far_handover;
+  spt_test_boc_repeat_recovery repeat_recovery;
+  spt_test_jammer jammer;
+  spt_test_parity_midint parity_midint;
+  spt_test_epoch_edges_boc epoch_edges_boc;
   int unsigned blocks;
   if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 0;
   case (name)
@@ -101,6 +108,42 @@ function automatic spt_test make_test(string name, spt_env env);
     "mon_regs": begin
       mon_regs = new(env, name);
       return mon_regs;
+    end
+    "boc11_track": begin
+      boc_track = new(env, name, 1, 1, 4.0e6, 63, 1, 0.1, 120, 6500, blocks != 0 ? blocks : 240);
+      return boc_track;
+    end
+    "boc61_track": begin
+      boc_track = new(env, name, 6, 1, 20.0e6, 63, 2, 1.0 / 32.0, 25, 7000, blocks != 0 ? blocks : 260);
+      return boc_track;
+    end
+    "boc105_track": begin
+      boc_track = new(env, name, 10, 5, 0.0, 255, 1, 0.05, 60, 6700, blocks != 0 ? blocks : 240);
+      return boc_track;
+    end
+    "boc_side_peak": begin
+      side_peak = new(env, name);
+      return side_peak;
+    end
+    "boc_far_handover": begin
+      far_handover = new(env, name);
+      return far_handover;
+    end
+    "boc_repeat_recovery": begin
+      repeat_recovery = new(env, name);
+      return repeat_recovery;
+    end
+    "jammer": begin
+      jammer = new(env, name);
+      return jammer;
+    end
+    "parity_midint": begin
+      parity_midint = new(env, name);
+      return parity_midint;
+    end
+    "epoch_edges_boc": begin
+      epoch_edges_boc = new(env, name);
+      return epoch_edges_boc;
     end
     default: return null;
   endcase

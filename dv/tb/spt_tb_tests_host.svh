@@ -512,7 +512,7 @@ class spt_test_c_header extends spt_test;
     spt_c_port::values["sec_len"] = ch.sig.sec_len;
     spt_c_port::values["spacing"] = ch.cfg[CH_SPACING / 4];
     spt_c_port::values["code_nominal"] = ch.cfg[CH_CODE_NOMINAL / 4];
-    spt_c_port::values["aid_scale"] = ch.cfg[CH_AID / 4][15:0];
+    spt_c_port::values["aid_scale"] = ch.cfg[CH_AID / 4][23:0];
     spt_c_port::values["sig_thr"] = ch.cfg[CH_MON0 / 4][7:0];
     spt_c_port::values["avg_shift"] = ch.cfg[CH_MON0 / 4][11:8];
     spt_c_port::values["lock_on"] = ch.cfg[CH_MON0 / 4][23:16];

@@ -98,6 +98,7 @@ class spt_test_track extends spt_test;
       check(env.sb.seen_rec[chans[k].channel].size() > 0 &&
             env.sb.seen_rec[chans[k].channel][0].flags[FLAG_PILOT] == chans[k].scn.pilot,
             $sformatf("channel %0d: pilot flag", chans[k].channel));
+      check_lock_time(chans[k], int'(lock_from) - 1);
     end
   endtask
 endclass

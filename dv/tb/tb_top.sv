@@ -1,7 +1,10 @@
 // Top-level testbench
 
+// The default build is the full-size block: every test names its engine count.
+// A build that overrides NUM_ENGINES makes the Verilator front end read freed
+// memory with the loop-processor checker bound, so the default stays at 8.
 module tb_top #(
-  parameter int NUM_ENGINES = 1,
+  parameter int NUM_ENGINES = 8,
   parameter bit VEVL_ENABLE = 1'b1,
   parameter bit SECONDARY_ENABLE = 1'b1
 );
@@ -160,6 +163,7 @@ module tb_top #(
     seed = {$urandom, $urandom};
     env = new(tif, NUM_ENGINES, VEVL_ENABLE, SECONDARY_ENABLE, seed);
     env.idle_pins();
+    env.model.trace_lp = $test$plusargs("TRACE_LP");
     test = make_test(name, env);
     if (test == null) begin
       $display("TEST FAILED: no test named %s", name);
