@@ -442,8 +442,10 @@ Side-peak watchdog
    without VE and VL the watchdog is always clean.
 
 Reported lock
-   Code lock is reported only while presence holds the lock and both the
-   energy test and the watchdog are clean. The side-peak flag is set on any
+   Code lock is reported only while presence holds the lock, both the energy
+   test and the watchdog are clean, and no recovery is in progress. A sweep
+   visits offsets off the main peak on purpose, so no lock is reported from
+   the start of a recovery until tracking resumes. The side-peak flag is set on any
    dump on which either is not clean. The only latency between a slip and the
    flag is therefore the one dump that sees it, and record release (below)
    covers that dump.
