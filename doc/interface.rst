@@ -508,7 +508,8 @@ Record release
    flag is set if any of them set it. C/N0 and the other flags are those of
    the marker. A second marker of the channel, or a session event, releases a
    held record at once with the side-peak flag set and the code-lock flag of
-   the window dumps seen so far. A ``WINDOW`` of 0 releases the record at once
+   the window dumps seen so far, or, when no window dump has been seen, the
+   code-lock flag of the marker. A ``WINDOW`` of 0 releases the record at once
    with the flags of the channel's last dump. The measurement period
    must therefore exceed ``WINDOW`` integrations for records to carry a full
    evaluation.
