@@ -120,6 +120,7 @@ module spt_mon
   logic                           side_trip_13;
   logic                           clean_13;
   logic                           reported_13;
+  logic                           rec_recovering_13;
   logic                           rec_hold_15;
   logic signed [      STEP_W-1:0] rec_step_15;
   logic                           rec_recovery_15;
@@ -487,9 +488,10 @@ module spt_mon
     end
   end
 
-  // Report code lock only while both sine-BOC tests are clean
+  // Report code lock only while both sine-BOC tests are clean and no recovery runs.
+  // A dump that starts a recovery has already lost reported lock, so the phase before it is enough.
   assign clean_13 = energy_clean_13 && side_clean_13;
-  assign reported_13 = locks_q[13].code_lock && (!boc_q[13] || clean_13);
+  assign reported_13 = locks_q[13].code_lock && (!boc_q[13] || (clean_13 && !rec_recovering_13));
 
   always_ff @(posedge clk) begin
     state_14 <= '{
@@ -585,6 +587,7 @@ module spt_mon
       .reported_13    (reported_13),
       .energy_trip_13 (energy_trip_13),
       .side_trip_13   (side_trip_13),
+      .recovering_13  (rec_recovering_13),
       .reseed_4       (reseed_4),
       .hold_15        (rec_hold_15),
       .step_15        (rec_step_15),

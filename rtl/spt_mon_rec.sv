@@ -25,6 +25,9 @@ module spt_mon_rec
     input logic                energy_trip_13,
     input logic                side_trip_13,
 
+    // Recovery running before the dump
+    output logic recovering_13,
+
     // Reseed of the prompt average at the first dwell dump
     output logic reseed_4,
 
@@ -119,6 +122,7 @@ module spt_mon_rec
   logic        [             7:0] kappa_q           [NUM_CHANNELS];
   logic        [NUM_CHANNELS-1:0] active_q;
   logic        [             7:0] kappa_used_q      [    4:DECIDE];
+  logic                           recovering_q      [        5:13];
 
   // Values prepared from the state before the monitor answers
   logic signed [      PROD_W-1:0] best_product_5;
@@ -216,6 +220,16 @@ module spt_mon_rec
   end
 
   assign reseed_4 = boc_q[4] && (state_q[4].phase == PH_DWELL) && (state_q[4].dwell_index == '0);
+
+  // Flag a dump that finds a recovery running
+  always_ff @(posedge clk) begin
+    recovering_q[5] <= boc_q[4] && (state_q[4].phase != PH_TRACK);
+    for (int s = 6; s <= 13; s++) begin
+      recovering_q[s] <= recovering_q[s-1];
+    end
+  end
+
+  assign recovering_13 = recovering_q[13];
 
   // Prepare counts, moves and the ramp
   always_ff @(posedge clk) begin

@@ -44,6 +44,9 @@ module spt_lp_chk
     input logic             mon_req_valid,
     input logic             mon_rsp_valid,
     input logic [TAG_W-1:0] mon_rsp_tag,
+    input logic             mon_dump_answer,
+    input logic             mon_rsp_hold,
+    input logic             mon_rsp_code_lock,
     input logic             filter_in_valid,
     input logic [TAG_W-1:0] filter_tag,
     input logic             filter_out_valid,
@@ -194,6 +197,11 @@ module spt_lp_chk
       in_issue && issue_dump && issue_boc && live_q[t] && boc_dump_q[t]
         |-> channel_q[t] != issue_channel);
   end
+
+  // No code lock is reported on a dump that a recovery holds
+  a_no_lock_in_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_dump_answer && mon_rsp_hold |-> !mon_rsp_code_lock);
 
   // The record queue never overflows, the RAM port serves one operation a cycle
   a_hold_room :
