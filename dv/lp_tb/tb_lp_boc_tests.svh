@@ -21,6 +21,7 @@
   int boc_records_recovery;
   int boc_records_slip;
   int boc_records_mid_kappa;
+  int boc_records_unjudged;
 
   function automatic string shape_name(int m, real delta);
     return $sformatf("m%0d_d%0d", m, $rtoi(delta * 10000.0 + 0.5));
@@ -124,6 +125,10 @@
       if (stat.side_peak) boc_side_status_seen++;
       if (stat.recovery) boc_recovery_status_seen++;
       if (stat.failed) boc_failed_status_seen++;
+
+      // Check that no lock is reported in recovery
+      if (stat.recovery && stat.code_lock)
+        env.error($sformatf("channel %0d: status reports code lock in recovery", c));
     end
     while (env.seen_rec[c].size() != 0) begin
       mrec = env.seen_rec[c].pop_front();
@@ -132,6 +137,13 @@
       if (mrec.flags[FLAG_CODE_LOCK]) boc_records_lock++;
       if (mrec.flags[FLAG_RECOVERY]) boc_records_recovery++;
       if (mrec.flags[FLAG_CYCLE_SLIP]) boc_records_slip++;
+
+      // Check that no record in recovery reports lock, short of one released before its window
+      if (mrec.flags[FLAG_RECOVERY] && mrec.flags[FLAG_CODE_LOCK]) begin
+        if (env.model.unjudged(mrec)) boc_records_unjudged++;
+        else env.error($sformatf("channel %0d: record of sample %0d in recovery reports code lock",
+                                 c, mrec.sample));
+      end
       if (boc_plans[c] != null && mrec.flags[15:8] > boc_plans[c].kappa_pull
           && mrec.flags[15:8] < boc_plans[c].kappa_track)
         boc_records_mid_kappa++;
@@ -155,14 +167,17 @@
     boc_records_recovery = 0;
     boc_records_slip = 0;
     boc_records_mid_kappa = 0;
+    boc_records_unjudged = 0;
   endfunction
 
   function automatic string boc_counts();
     return $sformatf({"updates with a code step %0d, status side peak %0d recovery %0d failed %0d, ",
-                      "records %0d (lock %0d, side peak %0d, recovery %0d, slip %0d, ramping kappa %0d)"},
+                      "records %0d (lock %0d, side peak %0d, recovery %0d, slip %0d, ",
+                      "ramping kappa %0d, locked in recovery before any window dump %0d)"},
                      boc_steps_seen, boc_side_status_seen, boc_recovery_status_seen,
                      boc_failed_status_seen, boc_records_seen, boc_records_lock, boc_records_side,
-                     boc_records_recovery, boc_records_slip, boc_records_mid_kappa);
+                     boc_records_recovery, boc_records_slip, boc_records_mid_kappa,
+                     boc_records_unjudged);
   endfunction
 
   function automatic string boc_trigger_counts();

@@ -274,6 +274,7 @@ package spt_lp_model_pkg;
     int unsigned          held_left;
     bit                   held_lock;
     bit                   held_side;
+    bit                   held_seen;
 
     function new();
       bank[0] = '0;
@@ -357,6 +358,9 @@ package spt_lp_model_pkg;
     int releases_window;
     int releases_early;
 
+    // Records released early before any window dump, by channel and sample
+    bit released_unjudged[logic [CHANNEL_W+SAMPLE_TAG_W-1:0]];
+
     // A new session clears the lock counters, locks, C/N0 and the saturation
     // bit. Clearing either can be switched off to diagnose a mismatch.
     bit session_clears_monitor;
@@ -427,7 +431,8 @@ package spt_lp_model_pkg;
       return ch.running && rec.session == ch.tag;
     endfunction
 
-    // Code lock as reported: presence alone for BPSK-R, with both monitor tests for sine-BOC
+    // Code lock as reported: presence alone for BPSK-R, and for sine-BOC with both monitor
+    // tests clean and no recovery in progress
     function bit code_lock(int channel);
       return chan[channel].reported;
     endfunction
@@ -450,6 +455,11 @@ package spt_lp_model_pkg;
 
     function bit in_recovery(int channel);
       return chan[channel].phase != REC_TRACK;
+    endfunction
+
+    // A record whose window saw no dump keeps the code-lock flag it was held with
+    function bit unjudged(meas_rec_t mrec);
+      return released_unjudged.exists({mrec.channel, mrec.sample});
     endfunction
 
     function bit held_record(int channel);
@@ -500,6 +510,7 @@ package spt_lp_model_pkg;
       ch.held = 1'b0;
       if (early) releases_early++;
       else releases_window++;
+      if (early && !ch.held_seen) released_unjudged[{mrec.channel, mrec.sample}] = 1'b1;
     endfunction
 
     // Measurement record from a marker and the monitor state as it stands
@@ -554,6 +565,7 @@ package spt_lp_model_pkg;
       ch.held_left = window;
       ch.held_lock = 1'b1;
       ch.held_side = 1'b0;
+      ch.held_seen = 1'b0;
     endfunction
 
     // Discriminators, monitor, filters and the NCO update of one dump
@@ -718,6 +730,12 @@ package spt_lp_model_pkg;
         monitor_boc(ch, cfg, rec, mag_p, energy, energy_pass, energy_trip, watchdog_trip);
         sequence_recovery(ch, cfg, present, lock_before, energy_trip, watchdog_trip, energy,
                           started, recovering, step);
+
+        // Drop reported lock from the start of a recovery until tracking resumes
+        if (recovering) begin
+          ch.reported = 1'b0;
+          ch.lock_run = 0;
+        end
       end else begin
         ch.reported = ch.code_lock;
       end
@@ -788,6 +806,7 @@ package spt_lp_model_pkg;
       if (boc && ch.held) begin
         ch.held_lock &= ch.reported;
         ch.held_side |= ch.side_peak;
+        ch.held_seen = 1'b1;
         ch.held_left--;
         if (ch.held_left == 0) release_held(ch, 1'b0);
       end
