@@ -6,6 +6,7 @@ rtl/chk/spt_cor_chk.sv
 rtl/chk/spt_cor_bind.sv
 rtl/chk/spt_top_chk.sv
 rtl/chk/spt_meas_chk.sv
+rtl/chk/spt_smp_chk.sv
 rtl/chk/spt_top_bind.sv
 rtl/chk/spt_lp_chk.sv
 rtl/chk/spt_lp_bind.sv

@@ -56,6 +56,8 @@ module spt_cor
   end
 
   // accumulate, a new integration starts on the epoch sample
+  // The accumulators move only on a beat, so the dump flag alone restarts them, straight from
+  // its flop.
   assign restart = corr.beat_valid && corr.beat_dump;
 
   for (genvar index = 0; index < NUM_CORR; index++) begin : g_acc
@@ -68,7 +70,7 @@ module spt_cor
           .load_acc(corr.start_acc[index]),
           .load_sat(corr.start_sat[index]),
           .step    (corr.beat_valid),
-          .restart (restart),
+          .restart (corr.beat_dump),
           .open    (corr.beat_open[index]),
           .negate  (corr.beat_negate[index]),
           .wiped_re(wiped_re_q),

@@ -18,7 +18,8 @@ module spt_meas
 );
 
   localparam int unsigned BEAT_W = 64;
-  localparam int unsigned FIFO_DEPTH = 512;
+  localparam int unsigned FIFO_RECORDS = 64;
+  localparam int unsigned FIFO_DEPTH = 1 << $clog2(FIFO_RECORDS * REC_BEATS);
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned LEVEL_W = PTR_W + 1;
   localparam int unsigned BEAT_INDEX_W = 3;
@@ -87,7 +88,8 @@ module spt_meas
       3'd1: return {7'b0, r.sec_index, r.code_chip, r.code_frac};
       3'd2: return {r.carrier_cycles, r.carrier_phase};
       3'd3: return {r.code_rate, r.carrier_rate};
-      default: return {r.flags, r.cn0, r.corr_count};
+      3'd4: return {r.flags, r.cn0, r.corr_count};
+      default: return BEAT_W'(r.lock_time);
     endcase
   endfunction
 

@@ -20,6 +20,10 @@ module spt_rep
   localparam int unsigned STEP_W = 34;
   localparam int unsigned DELTA_W = 3;
   localparam int unsigned INDEX_W = CODE_CHIP_W + 2;
+  localparam int unsigned CYCLES_W = 32;
+  localparam int unsigned CYCLES_HALF_W = CYCLES_W / 2;
+  localparam logic [CYCLES_HALF_W-1:0] LOW_BELOW_MAX = {{(CYCLES_HALF_W - 1) {1'b1}}, 1'b0};
+  localparam logic [CYCLES_HALF_W-1:0] LOW_ABOVE_MIN = CYCLES_HALF_W'(1);
   localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(BLOCK_SAMPLES - 1);
 
   typedef enum logic [2:0] {
@@ -79,7 +83,7 @@ module spt_rep
   logic                                upd_valid_q;
   logic        [                 31:0] upd_code_rate_q;
   logic signed [                 31:0] upd_carrier_rate_q;
-  logic signed [           STEP_W-1:0] upd_step_q;
+  logic        [                 31:0] step_frac_q;
   logic                                meas_hit_q;
   logic        [         OFFSET_W-1:0] meas_offset_q;
 
@@ -99,15 +103,18 @@ module spt_rep
   logic        [     CORR_COUNT_W-1:0] marker_count_q;
 
   // code step
-  logic        [                 32:0] step_frac_sum;
+  logic        [                 31:0] step_frac_sum;
+  logic                                load_carry;
+  logic                                step_carry_q;
   logic signed [          DELTA_W-1:0] step_delta;
-  logic        [      CODE_CHIP_W-1:0] chip_below;
-  logic        [      CODE_CHIP_W-1:0] chip_at;
-  logic        [      CODE_CHIP_W-1:0] chip_above;
-  logic        [                  1:0] sense_at;
-  logic        [                  1:0] sense_above;
-  logic        [      CODE_CHIP_W-1:0] epoch_at;
-  logic        [      CODE_CHIP_W-1:0] epoch_above;
+  logic        [                 31:0] load_step_frac;
+  logic        [      CODE_CHIP_W-1:0] chip_below_q;
+  logic        [      CODE_CHIP_W-1:0] chip_at_q;
+  logic        [      CODE_CHIP_W-1:0] chip_above_q;
+  logic        [                  1:0] sense_at_q;
+  logic        [                  1:0] sense_above_q;
+  logic        [      CODE_CHIP_W-1:0] epoch_at_q;
+  logic        [      CODE_CHIP_W-1:0] epoch_above_q;
   logic        [      CODE_CHIP_W-1:0] chip_new;
   logic                                chip_over;
   logic                                chip_under;
@@ -130,7 +137,20 @@ module spt_rep
   logic        [        SEC_LEN_W-1:0] sec_len_now;
   logic        [            GEN_W-1:0] gen_now;
   logic        [                 32:0] phase_sum;
+  logic        [                  1:0] phase_twice_top;
+  logic                                phase_carry_next;
+  logic                                phase_carry;
+  logic                                phase_carry_q;
+  logic                                cycle_up_q;
+  logic                                cycle_down_q;
+  logic                                cycles_low_max_q;
+  logic                                cycles_low_min_q;
+  logic        [    CYCLES_HALF_W-1:0] cycles_low;
+  logic        [    CYCLES_HALF_W-1:0] cycles_high;
   logic        [                 32:0] frac_sum;
+  logic        [                  1:0] twice_top;
+  logic                                carry_next;
+  logic                                code_carry_q;
   logic                                code_carry;
   logic                                chip_wrap;
   logic                                epoch_wrap;
@@ -202,28 +222,40 @@ module spt_rep
       upd_valid_q        <= slot.upd_valid;
       upd_code_rate_q    <= slot.upd_code_rate;
       upd_carrier_rate_q <= slot.upd_carrier_rate;
-      upd_step_q         <= slot.upd_valid ? slot.upd_code_step : '0;
+      step_frac_q        <= load_step_frac;
+      step_carry_q       <= load_carry;
       meas_hit_q         <= slot.meas_hit;
       meas_offset_q      <= slot.meas_offset;
     end
   end
 
   // apply the code step after load, t = frac + s and d = floor(t / 2^32)
-  assign step_frac_sum = {1'b0, nco_q.code_frac} + {1'b0, upd_step_q[31:0]};
-  assign step_delta = {upd_step_q[STEP_W-1], upd_step_q[STEP_W-1:32]};
+  // The carry of t and the chips at d - 1, d and d + 1 are found in the load cycle already, from
+  // the slot inputs, so that the step cycle only chooses among registered values.
+  assign step_delta = slot.upd_valid
+      ? {slot.upd_code_step[STEP_W-1], slot.upd_code_step[STEP_W-1:32]} : '0;
+  assign load_step_frac = slot.upd_valid ? slot.upd_code_step[31:0] : '0;
+  assign load_carry = 1'(({1'b0, slot.ctx.nco.code_frac} + {1'b0, load_step_frac}) >> 32);
+  assign step_frac_sum = nco_q.code_frac + step_frac_q;
 
-  assign chip_below = wrap_index(nco_q.code_chip, step_delta - 1'b1, cfg_old_q.code_len);
-  assign chip_at = wrap_index(nco_q.code_chip, step_delta, cfg_old_q.code_len);
-  assign chip_above = wrap_index(nco_q.code_chip, step_delta + 1'b1, cfg_old_q.code_len);
-  assign sense_at = wrap_sense(nco_q.code_chip, step_delta, cfg_old_q.code_len);
-  assign sense_above = wrap_sense(nco_q.code_chip, step_delta + 1'b1, cfg_old_q.code_len);
-  assign epoch_at = wrap_index(nco_q.epoch_chip, step_delta, cfg_old_q.epoch_len);
-  assign epoch_above = wrap_index(nco_q.epoch_chip, step_delta + 1'b1, cfg_old_q.epoch_len);
+  always_ff @(posedge clk) begin
+    if (slot.load) begin
+      chip_below_q <= wrap_index(slot.ctx.nco.code_chip, step_delta - 1'b1, slot.ctx.cfg.code_len);
+      chip_at_q <= wrap_index(slot.ctx.nco.code_chip, step_delta, slot.ctx.cfg.code_len);
+      chip_above_q <= wrap_index(slot.ctx.nco.code_chip, step_delta + 1'b1, slot.ctx.cfg.code_len);
+      sense_at_q <= wrap_sense(slot.ctx.nco.code_chip, step_delta, slot.ctx.cfg.code_len);
+      sense_above_q <= wrap_sense(slot.ctx.nco.code_chip, step_delta + 1'b1, slot.ctx.cfg.code_len);
+      epoch_at_q <= wrap_index(slot.ctx.nco.epoch_chip, step_delta, slot.ctx.cfg.epoch_len);
+      epoch_above_q <= wrap_index(
+          slot.ctx.nco.epoch_chip, step_delta + 1'b1, slot.ctx.cfg.epoch_len
+      );
+    end
+  end
 
-  assign chip_new = step_frac_sum[32] ? chip_above : chip_at;
-  assign {chip_over, chip_under} = step_frac_sum[32] ? sense_above : sense_at;
-  assign chip_back = step_frac_sum[32] ? chip_at : chip_below;
-  assign epoch_new = step_frac_sum[32] ? epoch_above : epoch_at;
+  assign chip_new = step_carry_q ? chip_above_q : chip_at_q;
+  assign {chip_over, chip_under} = step_carry_q ? sense_above_q : sense_at_q;
+  assign chip_back = step_carry_q ? chip_at_q : chip_below_q;
+  assign epoch_new = step_carry_q ? epoch_above_q : epoch_at_q;
 
   // move the secondary index by one per wrap, and once more for the feed start
   always_comb begin
@@ -261,7 +293,7 @@ module spt_rep
 
   assign phase_sum = {1'b0, nco_q.carrier_phase} + {1'b0, nco_q.carrier_rate};
   assign frac_sum = {1'b0, nco_q.code_frac} + {1'b0, nco_q.code_rate};
-  assign code_carry = frac_sum[32];
+  assign code_carry = code_carry_q;
   assign chip_wrap = ({1'b0, nco_q.code_chip} + 1'b1) == {1'b0, code_len_now};
   assign epoch_wrap = ({1'b0, nco_q.epoch_chip} + 1'b1) == {1'b0, epoch_len_now};
   assign count_wrap = ({1'b0, nco_q.epoch_count} + 1'b1) == {1'b0, integ_now};
@@ -275,7 +307,7 @@ module spt_rep
       boundary_q <= slot.ctx.boundary;
       count_q    <= slot.ctx.corr_count;
     end else if (state_q == ST_STEP) begin
-      nco_q.code_frac  <= step_frac_sum[31:0];
+      nco_q.code_frac  <= step_frac_sum;
       nco_q.code_chip  <= chip_new;
       nco_q.epoch_chip <= epoch_new;
       nco_q.sec_index  <= sec_new;
@@ -285,10 +317,13 @@ module spt_rep
       end
     end else if (fire) begin
       nco_q.carrier_phase <= phase_sum[31:0];
-      if (phase_sum[32] && !nco_q.carrier_rate[31])
-        nco_q.carrier_cycles <= nco_q.carrier_cycles + 1;
-      else if (!phase_sum[32] && nco_q.carrier_rate[31])
-        nco_q.carrier_cycles <= nco_q.carrier_cycles - 1;
+      if (cycle_up_q) begin
+        nco_q.carrier_cycles[CYCLES_HALF_W-1:0] <= cycles_low + 1'b1;
+        if (cycles_low_max_q) nco_q.carrier_cycles[CYCLES_W-1:CYCLES_HALF_W] <= cycles_high + 1'b1;
+      end else if (cycle_down_q) begin
+        nco_q.carrier_cycles[CYCLES_HALF_W-1:0] <= cycles_low - 1'b1;
+        if (cycles_low_min_q) nco_q.carrier_cycles[CYCLES_W-1:CYCLES_HALF_W] <= cycles_high - 1'b1;
+      end
       nco_q.code_frac <= frac_sum[31:0];
       if (code_carry) begin
         nco_q.code_chip  <= chip_wrap ? '0 : nco_q.code_chip + 1'b1;
@@ -298,6 +333,50 @@ module spt_rep
       end
       boundary_q <= code_carry && epoch_wrap && count_wrap;
       count_q    <= count_q + 1'b1;
+    end
+  end
+
+  // Count carrier cycles in halves, the high half moving by flags of the low half
+  assign cycles_low  = nco_q.carrier_cycles[CYCLES_HALF_W-1:0];
+  assign cycles_high = nco_q.carrier_cycles[CYCLES_W-1:CYCLES_HALF_W];
+
+  always_ff @(posedge clk) begin
+    if (slot.load) begin
+      cycles_low_max_q <= &slot.ctx.nco.carrier_cycles[CYCLES_HALF_W-1:0];
+      cycles_low_min_q <= ~|slot.ctx.nco.carrier_cycles[CYCLES_HALF_W-1:0];
+    end else if ((state_q != ST_STEP) && fire) begin
+      if (cycle_up_q) begin
+        cycles_low_max_q <= cycles_low == LOW_BELOW_MAX;
+        cycles_low_min_q <= cycles_low_max_q;
+      end else if (cycle_down_q) begin
+        cycles_low_max_q <= cycles_low_min_q;
+        cycles_low_min_q <= cycles_low == LOW_ABOVE_MIN;
+      end
+    end
+  end
+
+  // Register the code and carrier carries a sample ahead, x + 2 rate passing 2^32 once more than
+  // x + rate. A load or a step changes the NCO without a fire, and the next cycle takes the carries
+  // from the sums; no sample fires in the two cycles after either. The carrier cycle count moves
+  // by flags registered alike.
+  assign twice_top = 2'(({2'b0, nco_q.code_frac} + {1'b0, nco_q.code_rate, 1'b0}) >> 32);
+  assign carry_next = code_carry_q ? twice_top[1] : (|twice_top);
+  assign phase_twice_top =
+      2'(({2'b0, nco_q.carrier_phase} + {1'b0, nco_q.carrier_rate, 1'b0}) >> 32);
+  assign phase_carry_next = phase_carry_q ? phase_twice_top[1] : (|phase_twice_top);
+  assign phase_carry = fire ? phase_carry_next : phase_sum[32];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_carry_q  <= 1'b0;
+      phase_carry_q <= 1'b0;
+      cycle_up_q    <= 1'b0;
+      cycle_down_q  <= 1'b0;
+    end else begin
+      code_carry_q  <= fire ? carry_next : frac_sum[32];
+      phase_carry_q <= phase_carry;
+      cycle_up_q    <= phase_carry && !nco_q.carrier_rate[31];
+      cycle_down_q  <= !phase_carry && nco_q.carrier_rate[31];
     end
   end
 

@@ -60,9 +60,12 @@ module spt_rep_gate
     logic                        last;
   } side_t;
 
-  // first stage, prompt state
+  // first stage, prompt state and the configuration of its sample
   logic                 s1_valid_q;
-  logic                 s1_new_q;
+  logic                 s1_boc_q;
+  logic  [     M_W-1:0] s1_m_q;
+  logic  [  FRAC_W-1:0] s1_spacing_q;
+  logic  [  FRAC_W-1:0] s1_very_q;
   logic  [  FRAC_W-1:0] s1_frac_q;
   logic  [         2:0] s1_window_q;
   side_t                s1_side_q;
@@ -83,8 +86,8 @@ module spt_rep_gate
   logic  [    FRAC_W:0] very_late_sum;
   logic  [  FRAC_W-1:0] pos_frac       [NUM_POS];
   logic  [ NUM_POS-1:0] pos_bit;
-  logic                 s1_boc;
-  logic  [     M_W-1:0] s1_m;
+  logic                 in_boc;
+  logic  [     M_W-1:0] in_m;
 
   logic  [     M_W-1:0] sub_index      [NUM_POS];
   logic  [ NUM_POS-1:0] sub_first;
@@ -92,6 +95,10 @@ module spt_rep_gate
   logic  [ NUM_POS-1:0] sub_odd;
   logic  [NUM_CORR-1:0] open;
   logic  [NUM_CORR-1:0] negate;
+
+  // pick the configuration of each accepted sample
+  assign in_boc = in_new_cfg ? boc_new : boc_old;
+  assign in_m   = in_new_cfg ? m_new : m_old;
 
   // register the prompt state of each accepted sample
   always_ff @(posedge clk) begin
@@ -103,7 +110,10 @@ module spt_rep_gate
     if (in_valid) begin
       s1_frac_q <= in_frac;
       s1_window_q <= in_window;
-      s1_new_q <= in_new_cfg;
+      s1_boc_q <= in_boc;
+      s1_m_q <= in_m;
+      s1_spacing_q <= in_new_cfg ? spacing_new : spacing_old;
+      s1_very_q <= ve_offset(in_boc, in_m);
       s1_side_q <= '{
           sample : in_sample,
           phase: in_phase,
@@ -117,10 +127,8 @@ module spt_rep_gate
   end
 
   // offset the prompt fraction, the carry or borrow picks the chip
-  assign s1_boc         = s1_new_q ? boc_new : boc_old;
-  assign s1_m           = s1_new_q ? m_new : m_old;
-  assign half_spacing   = s1_new_q ? spacing_new : spacing_old;
-  assign very_offset    = ve_offset(s1_boc, s1_m);
+  assign half_spacing   = s1_spacing_q;
+  assign very_offset    = s1_very_q;
 
   assign early_sum      = {1'b0, s1_frac_q} + {1'b0, half_spacing};
   assign late_sum       = {1'b0, s1_frac_q} - {1'b0, half_spacing};
@@ -155,8 +163,8 @@ module spt_rep_gate
     if (s1_valid_q) begin
       for (int pos = 0; pos < NUM_POS; pos++) s2_frac_q[pos] <= pos_frac[pos];
       s2_bit_q  <= pos_bit;
-      s2_boc_q  <= s1_boc;
-      s2_m_q    <= s1_m;
+      s2_boc_q  <= s1_boc_q;
+      s2_m_q    <= s1_m_q;
       s2_side_q <= s1_side_q;
     end
   end

@@ -36,13 +36,35 @@ module spt_sch_code
   logic [      RAM_W-1:0] ram_rdata;
   logic                   engine_pending;
   logic                   host_pending;
+  logic                   host_req_q;
+  logic                   host_write_q;
+  logic [CODE_ADDR_W-1:0] host_addr_q;
+  logic [      RAM_W-1:0] host_word_q;
+
+  // Register the host request beside the macros
+  // The host holds its request until the grant, so the copy is dropped once granted.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_req_q <= 1'b0;
+    end else begin
+      host_req_q <= host_req && !host_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_req) begin
+      host_write_q <= host_write;
+      host_addr_q  <= host_addr;
+      host_word_q  <= {(^host_wdata) ^ host_inject, host_wdata};
+    end
+  end
 
   // Grant the host a cycle the engine leaves free
-  assign host_grant = host_req && !engine_rd;
-  assign ram_en     = engine_rd || host_req;
-  assign ram_we     = host_grant && host_write;
-  assign ram_addr   = engine_rd ? {slot, engine_addr} : host_addr;
-  assign ram_wdata  = {(^host_wdata) ^ host_inject, host_wdata};
+  assign host_grant = host_req_q && !engine_rd;
+  assign ram_en     = engine_rd || host_req_q;
+  assign ram_we     = host_grant && host_write_q;
+  assign ram_addr   = engine_rd ? {slot, engine_addr} : host_addr_q;
+  assign ram_wdata  = host_word_q;
 
   spt_ram_sp #(
       .WIDTH(RAM_W),
@@ -65,7 +87,7 @@ module spt_sch_code
       host_rvalid <= 1'b0;
     end else begin
       engine_pending <= engine_rd;
-      host_pending <= host_grant && !host_write;
+      host_pending <= host_grant && !host_write_q;
       engine_rvalid <= engine_pending;
       host_rvalid <= host_pending;
     end

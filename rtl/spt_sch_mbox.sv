@@ -58,17 +58,34 @@ module spt_sch_mbox
   logic        [                   31:0] upd_code_rate   [CHANNELS_PER_ENGINE];
   logic signed [                   31:0] upd_carrier_rate[CHANNELS_PER_ENGINE];
   logic signed [                   33:0] upd_code_step   [CHANNELS_PER_ENGINE];
-  logic        [CHANNELS_PER_ENGINE-1:0] upd_now;
-  logic        [CHANNELS_PER_ENGINE-1:0] upd_late;
+  logic        [CHANNELS_PER_ENGINE-1:0] upd_now_q;
+  logic        [CHANNELS_PER_ENGINE-1:0] upd_late_q;
+  logic                                  write_now;
+  logic                                  write_late;
   logic        [CHANNELS_PER_ENGINE-1:0] take_sel;
 
   // Compare every slot against the block
   always_comb begin
     for (int s = 0; s < CHANNELS_PER_ENGINE; s++) begin
       start_due[s] = start_arm[s] && (start_block[s] == corr_block);
-      upd_now[s]   = upd_apply[s] == corr_block;
-      upd_late[s]  = block_before(upd_apply[s], corr_block);
       take_sel[s]  = take && (sel_slot == SLOT_W'(s));
+    end
+  end
+
+  // Register where each update stands against the block, a written one by its new block
+  // The flags lag a change of the block by one cycle, in which the scheduler takes no slot.
+  assign write_now  = upd.apply_block == corr_block;
+  assign write_late = block_before(upd.apply_block, corr_block);
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CHANNELS_PER_ENGINE; s++) begin
+      if (upd_valid && (upd.slot == SLOT_W'(s))) begin
+        upd_now_q[s]  <= write_now;
+        upd_late_q[s] <= write_late;
+      end else begin
+        upd_now_q[s]  <= upd_apply[s] == corr_block;
+        upd_late_q[s] <= block_before(upd_apply[s], corr_block);
+      end
     end
   end
 
@@ -140,7 +157,7 @@ module spt_sch_mbox
   assign sel_upd_code_rate    = upd_code_rate[sel_slot];
   assign sel_upd_carrier_rate = upd_carrier_rate[sel_slot];
   assign sel_upd_code_step    = upd_code_step[sel_slot];
-  assign sel_upd_now          = upd_now[sel_slot];
-  assign sel_upd_late         = upd_late[sel_slot];
+  assign sel_upd_now          = upd_now_q[sel_slot];
+  assign sel_upd_late         = upd_late_q[sel_slot];
 
 endmodule

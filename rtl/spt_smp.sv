@@ -22,9 +22,12 @@ module spt_smp
   localparam int unsigned AVG_SHIFT = 4;
   localparam int unsigned FIRST_SHIFT = 8;
   localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(BLOCK_SAMPLES - 1);
+  localparam int unsigned COUNT_HALF_W = SAMPLE_COUNT_W / 2;
+  localparam logic [COUNT_HALF_W-1:0] LOW_BEFORE_FULL = {{(COUNT_HALF_W - 1) {1'b1}}, 1'b0};
 
   logic                      accept;
   logic [SAMPLE_COUNT_W-1:0] count_q;
+  logic                      low_full_q;
   logic [      OFFSET_W-1:0] offset;
   logic [      SAMPLE_W-1:0] sample_byte;
 
@@ -61,13 +64,21 @@ module spt_smp
   assign sample_byte = {sample_q, sample_i};
 
   // Count accepted samples, or take a register write while the intake is off
+  // The low half carries into the high half by a flag of its own, so that no carry runs through
+  // all 64 bits.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
+      low_full_q <= 1'b0;
     end else if (accept) begin
-      count_q <= count_q + 1'b1;
+      count_q[COUNT_HALF_W-1:0] <= count_q[COUNT_HALF_W-1:0] + 1'b1;
+      if (low_full_q) begin
+        count_q[SAMPLE_COUNT_W-1:COUNT_HALF_W] <= count_q[SAMPLE_COUNT_W-1:COUNT_HALF_W] + 1'b1;
+      end
+      low_full_q <= count_q[COUNT_HALF_W-1:0] == LOW_BEFORE_FULL;
     end else if (ctl.count_wr_lo) begin
       count_q[31:0] <= ctl.count_wdata;
+      low_full_q <= &ctl.count_wdata;
     end else if (ctl.count_wr_hi) begin
       count_q[63:32] <= ctl.count_wdata;
     end

@@ -3,7 +3,7 @@
 module spt_meas_chk #(
     parameter int unsigned FIFO_DEPTH = 512,
     parameter int unsigned OUTQ_DEPTH = 4,
-    parameter int unsigned REC_BEATS  = 5
+    parameter int unsigned REC_BEATS  = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +30,7 @@ module spt_meas_chk #(
 
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned LEVEL_W = PTR_W + 1;
+  localparam int unsigned MIN_RECORDS = 64;
 
   logic [LEVEL_W-1:0] staged_beats;
   logic [  PTR_W-1:0] stored_beats;
@@ -37,7 +38,12 @@ module spt_meas_chk #(
   assign staged_beats = stage_valid_q ? LEVEL_W'(stage_beat_q) : '0;
   assign stored_beats = wr_ptr_q - rd_ptr_q;
 
-  // The loop processor sends a record at most every five cycles
+  // Hold at least 64 whole records
+  if (FIFO_DEPTH < MIN_RECORDS * REC_BEATS) begin : g_depth_check
+    $error("record FIFO of %0d beats holds fewer than %0d records", FIFO_DEPTH, MIN_RECORDS);
+  end
+
+  // The loop processor sends a record at most once per record length in cycles
   a_record_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |=> !rec_valid [* (REC_BEATS - 1)]);
 
@@ -70,7 +76,7 @@ module spt_meas_chk #(
   a_loss_pending :
   assert property (@(posedge clk) disable iff (!rst_n) drop |=> loss_pending_q);
 
-  // Writes run five beats back to back, reads only from published beats
+  // A record's beats are written back to back, reads take only published beats
   a_write_burst :
   assert property (@(posedge clk) disable iff (!rst_n) ram_we == stage_valid_q);
   a_publish :

@@ -21,6 +21,20 @@ module spt_rep_chk
     input logic                   running,
     input logic [LOOKAHEAD_W-1:0] la_count,
     input logic                   switch_now,
+    input logic                   code_carry,
+    input logic                   sum_carry,
+    input logic                   phase_carry,
+    input logic                   phase_sum_carry,
+    input logic                   rate_negative,
+    input logic                   cycle_up,
+    input logic                   cycle_down,
+    input logic [           15:0] cycles_low,
+    input logic                   low_max,
+    input logic                   low_min,
+    input logic                   step,
+    input logic                   step_carry,
+    input logic [           31:0] step_frac,
+    input logic [           31:0] code_frac,
     input logic [CODE_CHIP_W-1:0] code_len_old,
     input logic [CODE_CHIP_W-1:0] code_len_new,
     input logic [  SEC_LEN_W-1:0] sec_len_old,
@@ -74,6 +88,24 @@ module spt_rep_chk
   assert property (@(posedge clk) disable iff (!rst_n) code_rd_valid |-> $past(code_rd, 2));
   a_code_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) code_rd |-> !idle);
+
+  // check that the registered carries match the sums whenever a sample fires
+  a_code_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> code_carry == sum_carry);
+  a_phase_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> phase_carry == phase_sum_carry);
+  a_cycle_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire |-> (low_max == (&cycles_low)) && (low_min == (cycles_low == '0)));
+  a_cycle_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fire |-> (cycle_up == (phase_sum_carry && !rate_negative))
+          && (cycle_down == (!phase_sum_carry && rate_negative)));
+
+  // check that the carry of the code step, taken at load, holds in the step cycle
+  a_step_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step |-> step_carry == 1'((({1'b0, code_frac} + {1'b0, step_frac}) >> 32)));
 
   // check that a generation switch keeps the lengths the feed walks
   a_switch_lengths :

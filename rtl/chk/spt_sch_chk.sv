@@ -57,6 +57,10 @@ module spt_sch_chk
     input logic                           sel_stop,
     input logic                           upd_apply,
     input logic                           sel_upd_now,
+    input logic                           sel_upd_late,
+    input logic                           sel_upd_valid,
+    input logic [        BLOCK_TAG_W-1:0] sel_upd_apply,
+    input logic [        BLOCK_TAG_W-1:0] corr_block,
     input logic [          SESSION_W-1:0] sel_upd_session,
     input logic [          SESSION_W-1:0] load_session,
 
@@ -257,8 +261,17 @@ module spt_sch_chk
   ));
   a_grant_free :
   assert property (@(posedge clk) disable iff (!rst_n) code_grant |-> code_req && !code_rd);
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) code_req && !code_grant |=> code_req);
+  // The engine registers the request first, so a grant comes a cycle after the request at the earliest
+  a_grant_first :
+  assert property (@(posedge clk) disable iff (!rst_n) code_req && !$past(
+      code_req
+  ) |-> !code_grant);
   a_grant_live :
-  assert property (@(posedge clk) disable iff (!rst_n) code_req && !code_rd |-> code_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) code_req && $past(
+      code_req && !code_grant
+  ) && !code_rd |-> code_grant);
   a_host_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       code_grant && !code_write |-> ##CODE_RD_LATENCY code_rvalid);
@@ -273,6 +286,13 @@ module spt_sch_chk
       upd_apply |-> sel_upd_session == load_session);
   a_upd_on_time :
   assert property (@(posedge clk) disable iff (!rst_n) upd_apply |-> sel_upd_now);
+  // The registered flags of the update agree with its block wherever a slot is taken
+  a_upd_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && sel_upd_valid |-> (sel_upd_now == (sel_upd_apply == corr_block))
+            && (sel_upd_late == block_before(
+      sel_upd_apply, corr_block
+  )));
   a_stop_no_load :
   assert property (@(posedge clk) disable iff (!rst_n)
       take && sel_stop && !sel_start_due |-> !take_load);

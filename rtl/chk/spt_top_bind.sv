@@ -2,6 +2,16 @@
 
 bind spt_top spt_top_chk u_top_chk (.*);
 
+bind spt_smp spt_smp_chk #(
+    .COUNT_W(spt_pkg::SAMPLE_COUNT_W)
+) u_smp_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .accept    (accept),
+    .count_q   (count_q),
+    .low_full_q(low_full_q)
+);
+
 bind spt_meas spt_meas_chk #(
     .FIFO_DEPTH(FIFO_DEPTH),
     .OUTQ_DEPTH(OUTQ_DEPTH),

@@ -36,7 +36,8 @@ module spt_top_chk (
     input logic irq
 );
 
-  localparam int unsigned LAST_BEAT = 4;
+  localparam int unsigned LAST_BEAT = spt_pkg::REC_BEATS - 1;
+  localparam int unsigned LOCK_BEAT = 5;
 
   logic       aw_open_q;
   logic       w_open_q;
@@ -163,7 +164,7 @@ module spt_top_chk (
       }
   ));
 
-  // Record beats hold until taken, and every fifth beat is the last
+  // Record beats hold until taken, and every sixth beat is the last
   a_t_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
@@ -177,5 +178,8 @@ module spt_top_chk (
   a_t_type :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && (beat_q == '0) |-> m_axis_tdata[63:60] == 4'h1);
+  a_t_lock_high :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && (beat_q == 3'(LOCK_BEAT)) |-> m_axis_tdata[63:32] == '0);
 
 endmodule
