@@ -49,6 +49,7 @@ module spt_lp_hold
   logic      [             7:0] left_q        [NUM_CHANNELS];
   logic      [NUM_CHANNELS-1:0] lock_q;
   logic      [NUM_CHANNELS-1:0] side_q;
+  logic      [NUM_CHANNELS-1:0] seen_q;
 
   logic      [      ADDR_W-1:0] marker_index;
   logic      [      ADDR_W-1:0] dump_index;
@@ -77,6 +78,7 @@ module spt_lp_hold
   logic                         read_q;
   logic                         read_lock_q;
   logic                         read_side_q;
+  logic                         read_seen_q;
   logic                         direct_q;
   meas_rec_t                    direct_rec_q;
 
@@ -183,11 +185,13 @@ module spt_lp_hold
       left_q[marker_index] <= marker_window;
       lock_q[marker_index] <= 1'b1;
       side_q[marker_index] <= 1'b0;
+      seen_q[marker_index] <= 1'b0;
     end
     if (dump_held) begin
       left_q[dump_index] <= left_q[dump_index] - 1'b1;
       lock_q[dump_index] <= dump_lock_new;
       side_q[dump_index] <= dump_side_new;
+      seen_q[dump_index] <= 1'b1;
     end
   end
 
@@ -214,12 +218,15 @@ module spt_lp_hold
     if (marker_valid && marker_boc && marker_held) begin
       read_lock_q <= lock_q[marker_index];
       read_side_q <= 1'b1;
+      read_seen_q <= seen_q[marker_index];
     end else if (dump_held && dump_last) begin
       read_lock_q <= dump_lock_new;
       read_side_q <= dump_side_new;
+      read_seen_q <= 1'b1;
     end else begin
       read_lock_q <= lock_q[pending_pick];
       read_side_q <= 1'b1;
+      read_seen_q <= seen_q[pending_pick];
     end
     defer_rec_q   <= marker_rec;
     defer_index_q <= marker_index;
@@ -232,8 +239,11 @@ module spt_lp_hold
     push_rec = direct_rec_q;
     if (read_q) begin
       push_rec                       = ram_rdata;
-      push_rec.flags[FLAG_CODE_LOCK] = read_lock_q;
       push_rec.flags[FLAG_SIDE_PEAK] = read_side_q;
+      // Keep the code lock of the marker, held in the RAM, when the window saw no dump
+      if (read_seen_q) begin
+        push_rec.flags[FLAG_CODE_LOCK] = read_lock_q;
+      end
     end
   end
 
