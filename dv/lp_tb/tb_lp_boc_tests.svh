@@ -21,7 +21,6 @@
   int boc_records_recovery;
   int boc_records_slip;
   int boc_records_mid_kappa;
-  int boc_records_unjudged;
 
   function automatic string shape_name(int m, real delta);
     return $sformatf("m%0d_d%0d", m, $rtoi(delta * 10000.0 + 0.5));
@@ -138,12 +137,10 @@
       if (mrec.flags[FLAG_RECOVERY]) boc_records_recovery++;
       if (mrec.flags[FLAG_CYCLE_SLIP]) boc_records_slip++;
 
-      // Check that no record in recovery reports lock, short of one released before its window
-      if (mrec.flags[FLAG_RECOVERY] && mrec.flags[FLAG_CODE_LOCK]) begin
-        if (env.model.unjudged(mrec)) boc_records_unjudged++;
-        else env.error($sformatf("channel %0d: record of sample %0d in recovery reports code lock",
-                                 c, mrec.sample));
-      end
+      // Check that no record in recovery reports lock
+      if (mrec.flags[FLAG_RECOVERY] && mrec.flags[FLAG_CODE_LOCK])
+        env.error($sformatf("channel %0d: record of sample %0d in recovery reports code lock",
+                            c, mrec.sample));
       if (boc_plans[c] != null && mrec.flags[15:8] > boc_plans[c].kappa_pull
           && mrec.flags[15:8] < boc_plans[c].kappa_track)
         boc_records_mid_kappa++;
@@ -167,17 +164,14 @@
     boc_records_recovery = 0;
     boc_records_slip = 0;
     boc_records_mid_kappa = 0;
-    boc_records_unjudged = 0;
   endfunction
 
   function automatic string boc_counts();
     return $sformatf({"updates with a code step %0d, status side peak %0d recovery %0d failed %0d, ",
-                      "records %0d (lock %0d, side peak %0d, recovery %0d, slip %0d, ",
-                      "ramping kappa %0d, locked in recovery before any window dump %0d)"},
+                      "records %0d (lock %0d, side peak %0d, recovery %0d, slip %0d, ramping kappa %0d)"},
                      boc_steps_seen, boc_side_status_seen, boc_recovery_status_seen,
                      boc_failed_status_seen, boc_records_seen, boc_records_lock, boc_records_side,
-                     boc_records_recovery, boc_records_slip, boc_records_mid_kappa,
-                     boc_records_unjudged);
+                     boc_records_recovery, boc_records_slip, boc_records_mid_kappa);
   endfunction
 
   function automatic string boc_trigger_counts();
@@ -514,13 +508,15 @@
     end
     wait_idle();
     foreach (active[i]) boc_take_outputs(active[i]);
-    $display("release: %0d full windows, %0d second markers, %0d side-high dumps, %0d session events; %s; %0d released after the window, %0d early",
+    $display("release: %0d full windows, %0d second markers, %0d side-high dumps, %0d session events; %s; %0d released after the window, %0d early (%0d before any window dump)",
              counts[0], counts[1], counts[2], counts[3], boc_counts(), env.model.releases_window,
-             env.model.releases_early);
+             env.model.releases_early, env.model.releases_before_dump);
     foreach (counts[i])
       if (counts[i] < 10) env.error($sformatf("release: scenario %0d ran only %0d times", i, counts[i]));
     if (env.model.releases_window < 20 || env.model.releases_early < 20)
       env.error("release: too few records released after the window or early");
+    if (env.model.releases_before_dump < 5)
+      env.error("release: too few records released before any window dump");
     if (boc_records_side == 0 || boc_records_lock == 0)
       env.error("release: records lack the side-peak or the code-lock flag");
   endtask

@@ -357,9 +357,7 @@ package spt_lp_model_pkg;
     int failures_by_relock;
     int releases_window;
     int releases_early;
-
-    // Records released early before any window dump, by channel and sample
-    bit released_unjudged[logic [CHANNEL_W+SAMPLE_TAG_W-1:0]];
+    int releases_before_dump;
 
     // A new session clears the lock counters, locks, C/N0 and the saturation
     // bit. Clearing either can be switched off to diagnose a mismatch.
@@ -376,6 +374,7 @@ package spt_lp_model_pkg;
       failures_by_relock = 0;
       releases_window = 0;
       releases_early = 0;
+      releases_before_dump = 0;
       session_clears_monitor = 1'b1;
       session_clears_saturation = 1'b1;
       reset();
@@ -457,11 +456,6 @@ package spt_lp_model_pkg;
       return chan[channel].phase != REC_TRACK;
     endfunction
 
-    // A record whose window saw no dump keeps the code-lock flag it was held with
-    function bit unjudged(meas_rec_t mrec);
-      return released_unjudged.exists({mrec.channel, mrec.sample});
-    endfunction
-
     function bit held_record(int channel);
       return chan[channel].held;
     endfunction
@@ -510,7 +504,7 @@ package spt_lp_model_pkg;
       ch.held = 1'b0;
       if (early) releases_early++;
       else releases_window++;
-      if (early && !ch.held_seen) released_unjudged[{mrec.channel, mrec.sample}] = 1'b1;
+      if (early && !ch.held_seen) releases_before_dump++;
     endfunction
 
     // Measurement record from a marker and the monitor state as it stands
@@ -563,7 +557,7 @@ package spt_lp_model_pkg;
       ch.held = 1'b1;
       ch.held_rec = mrec;
       ch.held_left = window;
-      ch.held_lock = 1'b1;
+      ch.held_lock = mrec.flags[FLAG_CODE_LOCK];
       ch.held_side = 1'b0;
       ch.held_seen = 1'b0;
     endfunction
@@ -802,9 +796,10 @@ package spt_lp_model_pkg;
       last.code_step = step;
       ch.first = 1'b0;
 
-      // A held record counts this dump, and goes out after WINDOW of them
+      // A held record counts this dump, and goes out after WINDOW of them. Its code-lock
+      // flag stays the marker's until the first window dump replaces it.
       if (boc && ch.held) begin
-        ch.held_lock &= ch.reported;
+        ch.held_lock = (ch.held_lock || !ch.held_seen) && ch.reported;
         ch.held_side |= ch.side_peak;
         ch.held_seen = 1'b1;
         ch.held_left--;
