@@ -13,7 +13,7 @@ mode prove
 depth {depth}
 
 [engines]
-smtbmc yices
+smtbmc {solver}
 
 [script]
 read_slang {files} --top {top}
@@ -30,6 +30,7 @@ def main():
     ap.add_argument("miter", help="miter module file; it instantiates MODULE and MODULE_mutant")
     ap.add_argument("sources", nargs="+", help="packages and interfaces the module needs")
     ap.add_argument("--depth", type=int, default=4, help="induction depth (default 4)")
+    ap.add_argument("--solver", default="yices", help="solver of smtbmc (default yices)")
     opt = ap.parse_args()
 
     # Apply the row to a copy and rename the mutated module
@@ -49,7 +50,8 @@ def main():
                                                    run.ROOT / opt.miter]
     top = Path(opt.miter).stem
     config = run.ROOT / work / f"{opt.id}.sby"
-    config.write_text(SBY.format(depth=opt.depth, top=top, files=" ".join(p.name for p in paths),
+    config.write_text(SBY.format(depth=opt.depth, solver=opt.solver, top=top,
+                                 files=" ".join(p.name for p in paths),
                                  paths="\n".join(str(p) for p in paths)))
     print(f"prove: {opt.id} ({row['file']}:{row['line']}) against {module}, miter {opt.miter}", flush=True)
     done = subprocess.run(["sby", "-f", "-d", str(run.ROOT / work / "sby"), str(config)],
