@@ -582,3 +582,115 @@ function automatic void end_late_mailbox();
              $sformatf("slot 1 record in block %0d after its STOP", sb.block_of(sb.got_log[LATE_B][i].sample)));
   $display("late mailbox: %0d updates just in time", jit_sent);
 endfunction
+
+// Fault injection: parity error in the channel-state RAM. The engine has no
+// port that corrupts its state RAM, so the test flips one bit of the victim's
+// stored context through the hierarchy, after the slot has written it back
+// and before the prefetch of the next block reads it.
+localparam int CTX_VICTIM = 4;
+localparam int CTX_SLOT_WORDS = 4;
+localparam int CTX_RAM_W = 256;
+localparam int CTX_WORDS = ($bits(chan_ctx_t) + CTX_RAM_W - 2) / (CTX_RAM_W - 1);
+int ctx_slots[4] = '{1, 2, CTX_VICTIM, 6};
+int ctx_stop_block;
+int ctx_addr;
+int ctx_bit;
+bit ctx_armed;
+int ctx_reads;
+int ctx_writes;
+
+// Count accesses to the corrupted word
+always @(posedge clk) begin
+  if (ctx_armed && u_dut.u_sch.u_ctx.ram_en === 1'b1 && int'(u_dut.u_sch.u_ctx.ram_addr) == ctx_addr) begin
+    if (u_dut.u_sch.u_ctx.ram_we === 1'b1) ctx_writes++;
+    else ctx_reads++;
+  end
+end
+
+// Invert one bit of a stored state-RAM word
+function automatic void ctx_flip(int addr, int bit_index);
+  u_dut.u_sch.u_ctx.u_ram.g_macros.g_row[0].g_col[0].g_m.u_macro.mem[addr][bit_index] =
+      ~u_dut.u_sch.u_ctx.u_ram.g_macros.g_row[0].g_col[0].g_m.u_macro.mem[addr][bit_index];
+endfunction
+
+task automatic test_ctx_parity();
+  ctx_armed = 1'b0;
+  ctx_reads = 0;
+  ctx_writes = 0;
+  new_plan(1, 0, 1, 127, 1023, 33, 400, 0);
+  new_plan(2, 1, 1, 127, 1023, 0, 0, 0);
+  new_plan(CTX_VICTIM, 0, 1, 127, 1023, 0, 0, 0);
+  new_plan(6, 1, 1, 127, 1023, 0, 0, 0);
+  meas_start(3, $urandom_range(511), rand_int(700, 1300));
+  wait_quiet(0);
+  foreach (ctx_slots[i]) start_channel(ctx_slots[i], 2, 1);
+
+  // Pick a block edge inside one of the victim's integrations
+  ctx_stop_block = -1;
+  for (int bi = 10; bi < num_blocks - 10 && ctx_stop_block < 0; bi++) begin
+    wait_quiet(bi);
+    if (model.running(CTX_VICTIM) && model.chan[CTX_VICTIM].nsamp > 0 && !model.chan[CTX_VICTIM].boundary)
+      ctx_stop_block = bi + 1;
+  end
+  tb_check(ctx_stop_block >= 0, "no block edge inside an integration of the victim");
+  if (ctx_stop_block < 0) return;
+
+  // The victim's context must be at rest in the RAM, not yet prefetched
+  tb_check(u_dut.u_sch.u_ctx.wb_busy === 1'b0 && u_dut.u_sch.u_ctx.rd_busy === 1'b0 &&
+           !(u_dut.u_sch.u_ctx.prefetch_valid === 1'b1 && int'(u_dut.u_sch.u_ctx.prefetch_slot) == CTX_VICTIM),
+           "victim context not at rest in the state RAM at the injection");
+
+  // Corrupt the stored word and tell the model
+  ctx_addr = CTX_VICTIM * CTX_SLOT_WORDS + $urandom_range(CTX_WORDS - 1);
+  ctx_bit = $urandom_range(CTX_RAM_W - 1);
+  $display("[%0d] fault injection: slot %0d state RAM address %0d bit %0d inverted, %0d samples into its integration, stop due at the load of block %0d",
+           cycle, CTX_VICTIM, ctx_addr, ctx_bit, model.chan[CTX_VICTIM].nsamp, ctx_stop_block);
+  ctx_flip(ctx_addr, ctx_bit);
+  ctx_armed = 1'b1;
+  model.state_parity(CTX_VICTIM);
+
+  // Report the stop
+  wait_quiet(ctx_stop_block);
+  tb_check(!model.running(CTX_VICTIM), "the model did not stop the victim channel");
+  $display("[%0d] after block %0d: %0d reads and %0d writes of the corrupted word, %0d events matched",
+           cycle, ctx_stop_block, ctx_reads, ctx_writes, sb.events_matched);
+endtask
+
+function automatic void end_ctx_parity();
+  int early_dumps, late_records;
+  tb_check(ctx_reads == 1, $sformatf("corrupted word read %0d times, want once", ctx_reads));
+  tb_check(ctx_writes == 0, $sformatf("corrupted word written %0d times before its read", ctx_writes));
+  tb_check(sb.events_matched == 1, $sformatf("%0d events matched, want one parity stop", sb.events_matched));
+
+  // Nothing from the victim from the corrupted load on
+  early_dumps = 0;
+  late_records = 0;
+  for (int i = 0; i < sb.got_log[CTX_VICTIM].size(); i++) begin
+    if (sb.block_of(sb.got_log[CTX_VICTIM][i].sample) < ctx_stop_block) begin
+      if (sb.got_log[CTX_VICTIM][i].kind == REC_DUMP) early_dumps++;
+    end else begin
+      late_records++;
+    end
+  end
+  tb_check(early_dumps >= 1, $sformatf("slot %0d: %0d dumps before the stop", CTX_VICTIM, early_dumps));
+  tb_check(late_records == 0, $sformatf("slot %0d: %0d records from block %0d on", CTX_VICTIM, late_records, ctx_stop_block));
+
+  // The other channels run on
+  foreach (ctx_slots[k]) begin
+    int s, dumps, markers;
+    s = ctx_slots[k];
+    if (s == CTX_VICTIM) continue;
+    dumps = 0;
+    markers = 0;
+    for (int i = 0; i < sb.got_log[s].size(); i++) begin
+      if (sb.block_of(sb.got_log[s][i].sample) < ctx_stop_block) continue;
+      if (sb.got_log[s][i].kind == REC_DUMP) dumps++;
+      else markers++;
+    end
+    tb_check(dumps >= 5 && markers >= 3,
+             $sformatf("slot %0d: %0d dumps and %0d markers after the stop", s, dumps, markers));
+    $display("ctx parity: slot %0d, %0d dumps and %0d markers after the stop, all compared", s, dumps, markers);
+  end
+  $display("ctx parity: slot %0d stopped at block %0d, %0d dumps before it, address %0d bit %0d",
+           CTX_VICTIM, ctx_stop_block, early_dumps, ctx_addr, ctx_bit);
+endfunction

@@ -573,6 +573,7 @@ module tb_engine #(
       "eng_update_apply": test_update_apply();
       "eng_config_switch": test_config_switch();
       "eng_parity": test_parity();
+      "eng_ctx_parity": test_ctx_parity();
       "eng_overrun": test_overrun();
       "eng_secondary": test_secondary();
       "eng_saturation": test_saturation();
@@ -590,6 +591,7 @@ module tb_engine #(
       "eng_update_apply": end_update_apply();
       "eng_config_switch": end_config_switch();
       "eng_parity": end_parity();
+      "eng_ctx_parity": end_ctx_parity();
       "eng_overrun": end_overrun();
       "eng_secondary": end_secondary();
       "eng_saturation": end_saturation();
@@ -622,6 +624,7 @@ module tb_engine #(
         "eng_update_apply": num_blocks = 40;
         "eng_config_switch": num_blocks = 60;
         "eng_parity": num_blocks = 36;
+        "eng_ctx_parity": num_blocks = 32;
         "eng_overrun": num_blocks = 32;
         "eng_secondary": num_blocks = 36;
         "eng_saturation": num_blocks = 2256;

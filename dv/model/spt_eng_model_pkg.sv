@@ -154,6 +154,9 @@ package spt_eng_model_pkg;
     bit       upd_apply;
     nco_upd_t upd_now;
 
+    // Stored context that reads back with bad parity
+    bit state_bad;
+
     function new(int unsigned slot, int unsigned channel, bit vevl_enable, bit secondary_enable);
       this.slot = slot;
       this.channel = channel;
@@ -173,6 +176,7 @@ package spt_eng_model_pkg;
       session = '0;
       pick_valid = 1'b0;
       upd_apply = 1'b0;
+      state_bad = 1'b0;
     endfunction
 
     // Clear accumulators, flags and nsamp
@@ -530,6 +534,11 @@ package spt_eng_model_pkg;
       end
     endfunction
 
+    // Stored context of a slot corrupted: its next load reads bad parity
+    function void state_parity(int unsigned slot);
+      chan[slot].state_bad = 1'b1;
+    endfunction
+
     // True when a slot's context is running
     function bit running(int unsigned slot);
       return chan[slot].running;
@@ -549,6 +558,26 @@ package spt_eng_model_pkg;
         spt_chan_model ch;
         ch = chan[s];
         corr_samples[s] = 0;
+
+        // Stop on a context read with bad parity. A START due in this block
+        // takes its context from the mailbox instead, and a STOP goes idle
+        // quietly. The load still takes the mailbox's update.
+        if (ch.state_bad) begin
+          if (ch.start_armed && ch.start_cmd.start_block == block_tag) begin
+            ch.state_bad = 1'b0;
+          end else if (ch.running && !ch.stop_pending) begin
+            eng_event_t evt;
+            evt.slot = SLOT_W'(s);
+            evt.cause = CAUSE_PARITY;
+            evt.session = ch.session;
+            events.push_back(evt);
+            ch.running = 1'b0;
+            ch.upd_valid = 1'b0;
+            ch.state_bad = 1'b0;
+            continue;
+          end
+        end
+
         ch.load(block_tag);
         if (!ch.running) continue;
 
