@@ -82,7 +82,15 @@ synth-small: check-files
 # Mutants: deliberate one-line faults, each applied to a copy of rtl/ and run
 # against its test (dv/mutants/README.rst). MUTANT_UNITS names the units whose
 # own tests pass.
-MUTANT_UNITS ?= smp sch rep cor engine meas reg top
+MUTANT_UNITS ?= smp sch rep cor engine meas reg top lp mon
 .PHONY: mutants
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim '$(SIM)' --units '$(MUTANT_UNITS)' $(MUTANT_ARGS)
+
+# Line and branch coverage of the RTL, and the proofs
+.PHONY: coverage formal
+coverage: check-files
+	$(PYTHON) dv/cov/run_cov.py --build '$(COV_BUILD)' --vcov '$(VERILATOR_COVERAGE)' \
+	  --out $(BUILD)/cov -j $(NPROC)
+formal:
+	$(PYTHON) dv/formal/run_formal.py --sby '$(SBY)' --out $(BUILD)/formal -j $(NPROC)
