@@ -56,3 +56,13 @@ SYNTH = $(PYTHON) tools/synth --top $(TOP) --sdc $(SYN_SDC) -f $(RTL_F) --reset 
   $(foreach m,$(SYNTH_MACRO_CELLS),--macro-lib $(ASAP7_LIB_DIR)/$(m).lib) \
   $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') \
   --threads $(NPROC) --paths $(SYNTH_PATHS)
+
+# Coverage: each testbench built by Verilator with line, branch and cover-point
+# counts (no -march=native), the data merged and annotated by verilator_coverage.
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --coverage-line --coverage-user
+
+# Formal proofs: SymbiYosys runs each task of dv/formal/*.sby (Yosys with
+# read_slang, then abc pdr).
+SBY ?= sby
