@@ -83,7 +83,7 @@ build unless the test sets other parameters.
 | Slow-corner timing at 2.604 ns | no negative slack | WNS 0 ps, worst path +78 ps | `make synth` |
 | Size, full build | | 545,790 cells (140,177 registers), 46 macros, 176,420 um^2 | `make synth` |
 | Mutants | 30, at most two waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
-| Tests | all pass | 75 passed, 1 known failing | `make test` |
+| Tests | all pass | 74 passed, 1 known failing | `make test` |
 
 ## Known issues
 
