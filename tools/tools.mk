@@ -28,7 +28,7 @@ SIM = tools/sim
 VBUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(NPROC)
 
 # Tools that come preinstalled on the build machine; CI stops if one is missing.
-REQUIRED_TOOLS = poppy $(GATESYN) $(VERILATOR) $(SLANG) sby yosys yices-smt2
+REQUIRED_TOOLS = poppy $(GATESYN) $(VERILATOR) $(SLANG) $(SBY) yosys yices-smt2 $(VERILATOR_COVERAGE)
 check-tools:
 	@missing=0; for t in $(REQUIRED_TOOLS); do \
 	  if command -v $$t >/dev/null; then echo "$$t: $$(command -v $$t)"; \
