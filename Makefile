@@ -31,6 +31,8 @@ help:
 	@echo "make elab    synthesis lint of $(RTL_F), both builds: no latches, loops, undriven or multiply driven nets"
 	@echo "make test    every test of dv/tests/tests.list; TEST_ARGS='-j N --timeout S NAME...'"
 	@echo "make vbuild  Verilator build of the testbench $(TB_F) (top $(TB_TOP))"
+	@echo "make formal  proofs of the dump FIFO, RAM wrapper, AXI4-Lite front end and arbiter (dv/formal)"
+	@echo "make coverage  line and branch coverage of the RTL under Verilator (dv/cov)"
 	@echo "make mutants deliberate one-line RTL faults run against their tests (dv/mutants)"
 	@echo "make synth   synthesis of the full-size build at the slow corner (synth-small: one engine)"
 	@echo "make clean   remove $(BUILD)/"
