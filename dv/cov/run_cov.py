@@ -1,0 +1,424 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL: build the testbenches with coverage,
+run their tests of dv/tests/tests.list, merge the data and report."""
+import argparse
+import collections
+import concurrent.futures
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+BENCHES = {"dv/lp_tb/tb_lp.f": "tb_lp", "dv/tb/tb_top.f": "tb_top", "dv/eng_tb/tb_engine.f": "tb_engine"}
+COVER_FILE = "dv/cov/spt_cov_points.sv"
+TARGET = 90.0
+
+
+def rtl_file(path):
+    """RTL counted for coverage: rtl/, less the checkers and the macro models."""
+    return path.startswith("rtl/") and not path.startswith(("rtl/chk/", "rtl/ram/models/"))
+
+
+def log(text):
+    print(text, flush=True)
+
+
+# Test selection
+
+def read_runs(path):
+    """Coverage runs that differ from tests.list: name -> (plusargs to set, reason)."""
+    runs = {}
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [f.strip() for f in line.split("|")]
+        if len(fields) != 3 or not fields[2]:
+            sys.exit(f"{path}:{num}: want 'name | +plusargs | reason': {line}")
+        runs[fields[0]] = (fields[1].split(), fields[2])
+    return runs
+
+
+def read_leave_out(path):
+    """Files left out of the coverage builds: [(path prefix, reason)]."""
+    rules = []
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [f.strip() for f in line.split("|")]
+        if len(fields) != 2 or not all(fields):
+            sys.exit(f"{path}:{num}: want 'path prefix | reason': {line}")
+        rules.append((fields[0], fields[1]))
+    return rules
+
+
+def expand_list(flist, leave_out, dropped):
+    """Lines of a file list with nested lists expanded and left-out files dropped."""
+    lines = []
+    for line in (ROOT / flist).read_text().splitlines():
+        words = line.split()
+        if not words or words[0].startswith("//") or words[0].startswith("#"):
+            continue
+        if words[0] == "-f" and len(words) > 1:
+            lines += expand_list(words[1], leave_out, dropped)
+        elif not words[0].startswith(("-", "+")) and any(words[0].startswith(p) for p, _ in leave_out):
+            dropped.add(words[0])
+        else:
+            lines.append(line.strip())
+    return lines
+
+
+def defaults(flist, top):
+    """Parameter defaults of a testbench top, as integers where they parse."""
+    found = {}
+    for line in (ROOT / flist).read_text().splitlines():
+        path = line.strip()
+        if path.endswith(f"/{top}.sv") and (ROOT / path).exists():
+            text = (ROOT / path).read_text()
+            for name, value in re.findall(r"parameter\s+(?:\w+\s+)?(\w+)\s*=\s*([\w']+)", text):
+                found[name] = number(value)
+    return found
+
+
+def number(value):
+    """Integer value of a Verilog literal such as 8, 1'b1 or 'h10, else the text."""
+    match = re.fullmatch(r"(?:\d*)'([bdh])(\w+)", value)
+    try:
+        if match:
+            return int(match.group(2), {"b": 2, "d": 10, "h": 16}[match.group(1)])
+        return int(value)
+    except ValueError:
+        return value
+
+
+def build_params(extra, known):
+    """The -G overrides that differ from the defaults, sorted."""
+    params = []
+    for arg in extra:
+        if arg.startswith("-G") and "=" in arg:
+            name, value = arg[2:].split("=", 1)
+            if known.get(name) != number(value):
+                params.append(arg)
+    return sorted(params)
+
+
+def set_plusargs(extra, changes):
+    """Replace or add +NAME=VALUE plusargs."""
+    out = list(extra)
+    for change in changes:
+        key = change.split("=", 1)[0]
+        out = [a for a in out if a.split("=", 1)[0] != key]
+        out.append(change)
+    return out
+
+
+# Builds and runs
+
+def build_key(flist, top, params):
+    text = " ".join([flist, top] + params)
+    return f"{top}_{hashlib.sha1(text.encode()).hexdigest()[:8]}"
+
+
+def run_logged(cmd, logfile, timeout):
+    """Run a command with its output in logfile; return (exit code or None on timeout, seconds)."""
+    start = time.monotonic()
+    with open(logfile, "w") as out:
+        out.write(f"# command: {shlex.join(cmd)}\n")
+        out.flush()
+        try:
+            proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL, timeout=timeout)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+        except OSError as err:
+            out.write(f"# cannot start {cmd[0]}: {err.strerror}\n")
+            code = 127
+    return code, time.monotonic() - start
+
+
+def test_verdict(logfile, code):
+    """Reasons a test failed, by the rules of dv/run_tests.py."""
+    lines = logfile.read_text(errors="replace").splitlines()[1:]
+    reasons = []
+    if code is None:
+        reasons.append("timeout")
+    elif code != 0:
+        reasons.append(f"exit {code}")
+    if not any(line.strip().startswith("TEST PASSED") for line in lines):
+        reasons.append("no TEST PASSED")
+    for word in run_tests.BAD_WORDS:
+        if any(word in line for line in lines):
+            reasons.append(f"'{word}' in log")
+    return reasons
+
+
+# Coverage data
+
+def read_points(path):
+    """Points of a coverage file as dicts with their count."""
+    points = []
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        key, count = line[3:].rsplit("' ", 1)
+        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+        fields["count"] = int(count)
+        points.append(fields)
+    return points
+
+
+def write_points(path, points):
+    """Write points in the coverage file format, one per source point."""
+    order = ["f", "l", "n", "t", "page", "o", "S", "h"]
+    with open(path, "w") as out:
+        out.write("# SystemC::Coverage-3\n")
+        for p in points:
+            key = "".join(f"\x01{k}\x02{p[k]}" for k in order if k in p)
+            out.write(f"C '{key}' {p['count']}\n")
+
+
+def merge_sources(points):
+    """One point per source location and kind, hit when any instance or build hit it."""
+    merged = {}
+    for p in points:
+        key = (p.get("f"), p.get("l"), p.get("n"), p.get("t"), p.get("o"), p.get("page", "").split("/")[0])
+        if key in merged:
+            merged[key]["count"] += p["count"]
+        else:
+            q = {k: v for k, v in p.items() if k != "h"}
+            merged[key] = q
+    return list(merged.values())
+
+
+def read_exclusions(path):
+    """Exclusions: (file, text on the line, reason), each with a reason."""
+    rules = []
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [f.strip() for f in line.split("|")]
+        if len(fields) != 3 or not all(fields):
+            sys.exit(f"{path}:{num}: want 'file | text of the line | reason': {line}")
+        rules.append((num, fields[0], fields[1], fields[2]))
+    return rules
+
+
+def apply_exclusions(points, rules):
+    """Drop excluded points; return (kept, {rule line: points dropped})."""
+    sources = {}
+    used = collections.Counter()
+    kept = []
+    for p in points:
+        f = p["f"]
+        if f not in sources:
+            sources[f] = (ROOT / f).read_text(errors="replace").splitlines() if (ROOT / f).exists() else []
+        text = sources[f][int(p["l"]) - 1] if 0 < int(p["l"]) <= len(sources[f]) else ""
+        hit = [num for num, file, what, _ in rules if file == f and what in text]
+        if hit:
+            used[hit[0]] += 1
+        else:
+            kept.append(p)
+    return kept, used
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    ap.add_argument("--build", required=True,
+                    help="coverage build command; gets --top-module, -Mdir, -f, -G and -j")
+    ap.add_argument("--vcov", default="verilator_coverage", help="coverage merge and report command")
+    ap.add_argument("--out", default="build/cov", type=Path)
+    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    ap.add_argument("--timeout", type=float, default=900, help="seconds a build or a test")
+    ap.add_argument("--list", default="dv/tests/tests.list", type=Path)
+    ap.add_argument("--known", default="dv/tests/known_failing.list", type=Path)
+    opt = ap.parse_args()
+    start = time.monotonic()
+
+    out = opt.out if opt.out.is_absolute() else ROOT / opt.out
+    for sub in ("obj", "logs", "data"):
+        (out / sub).mkdir(parents=True, exist_ok=True)
+    for old in (out / "data").glob("*.dat"):
+        old.unlink()
+
+    # Pick the tests of the three testbenches
+    tests = [(n, a) for n, a in run_tests.load_tests(ROOT / opt.list) if a[0] in BENCHES]
+    if not tests:
+        sys.exit(f"run_cov: no tests of {', '.join(BENCHES)} in {opt.list}")
+    known_path = ROOT / opt.known
+    known = ({f[0]: " ".join(f[1:]) for _, f in run_tests.read_list(known_path, 1)}
+             if known_path.exists() else {})
+    runs = read_runs(HERE / "runs.txt")
+    unknown = set(runs) - {n for n, _ in tests}
+    if unknown:
+        sys.exit(f"run_cov: dv/cov/runs.txt names tests not in {opt.list}: {' '.join(sorted(unknown))}")
+
+    plan = []
+    tops = {flist: defaults(flist, top) for flist, top in BENCHES.items()}
+    for name, (flist, top, seed, *extra) in tests:
+        params = build_params(extra, tops[flist])
+        plusargs = [a for a in extra if a.startswith("+")]
+        if name in runs:
+            plusargs = set_plusargs(plusargs, runs[name][0])
+        plan.append((name, flist, top, seed, params, plusargs))
+    builds = {}
+    for name, flist, top, seed, params, plusargs in plan:
+        builds.setdefault(build_key(flist, top, params), (flist, top, params))
+    log(f"run_cov: {len(plan)} test(s) on {len(builds)} build(s), {opt.jobs} jobs, output in {opt.out}/")
+    for name, (changes, reason) in runs.items():
+        log(f"run_cov: {name} runs with {' '.join(changes)} ({reason})")
+
+    # Build, then run each test once its build is done
+    leave_out = read_leave_out(HERE / "leave_out.txt")
+    for prefix, reason in leave_out:
+        log(f"run_cov: builds leave out {prefix} ({reason})")
+    (out / "lists").mkdir(exist_ok=True)
+    for flist, top in BENCHES.items():
+        dropped = set()
+        (out / "lists" / f"{top}.f").write_text("\n".join(expand_list(flist, leave_out, dropped)) + "\n")
+    build_cmd = shlex.split(opt.build)
+    # Run half as many builds as jobs, four compilers each, the top-level testbench first
+    at_once = max(1, min(len(builds), opt.jobs // 2))
+    build_jobs = 4
+    order = sorted(builds, key=lambda k: (list(BENCHES.values()).index(builds[k][1]), len(builds[k][2])))
+    failures = []
+    results = {}
+
+    def build(key):
+        flist, top, params = builds[key]
+        cmd = build_cmd + ["-j", str(build_jobs), "--top-module", top, "-Mdir", str(out / "obj" / key),
+                           "-f", str((out / "lists" / f"{top}.f").relative_to(ROOT)), COVER_FILE] + params
+        code, secs = run_logged(cmd, out / "logs" / f"build_{key}.log", opt.timeout)
+        binary = out / "obj" / key / f"V{top}"
+        ok = code == 0 and binary.exists()
+        log(f"{'BUILT' if ok else 'FAIL':<10} {top} {' '.join(params) or '(defaults)':<40} {secs:6.1f} s"
+            + ("" if ok else f"  see {opt.out}/logs/build_{key}.log"))
+        return ok
+
+    def run(test):
+        name, flist, top, seed, params, plusargs = test
+        key = build_key(flist, top, params)
+        cmd = [str(out / "obj" / key / f"V{top}"), f"+verilator+seed+{seed}",
+               f"+verilator+coverage+file+{out / 'data' / (name + '.dat')}"] + plusargs
+        logfile = out / "logs" / f"{name}.log"
+        code, secs = run_logged(cmd, logfile, opt.timeout)
+        return name, test_verdict(logfile, code), secs
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=at_once) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=opt.jobs) as test_pool:
+        built = {key: build_pool.submit(build, key) for key in order}
+        pending = []
+        for fut in concurrent.futures.as_completed(built.values()):
+            key = next(k for k, f in built.items() if f is fut)
+            ok = fut.result()
+            for test in plan:
+                if build_key(test[1], test[2], test[4]) != key:
+                    continue
+                if ok:
+                    pending.append(test_pool.submit(run, test))
+                else:
+                    failures.append(f"{test[0]}: build failed")
+        for fut in concurrent.futures.as_completed(pending):
+            name, reasons, secs = fut.result()
+            results[name] = secs
+            if not reasons:
+                status, note = "PASS", ""
+            elif name in known:
+                status, note = "KNOWN-FAIL", f"  ({'; '.join(reasons)}; known: {known[name]})"
+            else:
+                status, note = "FAIL", f"  ({'; '.join(reasons)}) see {opt.out}/logs/{name}.log"
+                failures.append(f"{name}: {'; '.join(reasons)}")
+            log(f"{status:<10} {name:<32} {secs:7.1f} s{note}")
+
+    # Merge the data of every test
+    data = sorted((out / "data").glob("*.dat"))
+    if not data:
+        failures.append("no coverage data written")
+        log("run_cov: no coverage data written")
+        return report_end(failures, start)
+    merged = out / "merged.dat"
+    code, _ = run_logged(shlex.split(opt.vcov) + ["--write", str(merged)] + [str(d) for d in data],
+                         out / "logs" / "merge.log", opt.timeout)
+    if code != 0 or not merged.exists():
+        failures.append(f"merge failed, see {opt.out}/logs/merge.log")
+        return report_end(failures, start)
+    log(f"run_cov: merged {len(data)} data file(s) into {opt.out}/merged.dat")
+
+    # Keep the RTL, one point per source location, less the exclusions
+    points = read_points(merged)
+    rtl = merge_sources([p for p in points if rtl_file(p.get("f", "")) and p.get("t") in ("line", "branch")])
+    rules = read_exclusions(HERE / "exclusions.txt")
+    kept, used = apply_exclusions(rtl, rules)
+    for num, file, what, reason in rules:
+        if not used[num]:
+            log(f"run_cov: note: exclusion at dv/cov/exclusions.txt:{num} ({file}: {what}) matches no point")
+    write_points(out / "rtl.dat", kept)
+    run_logged(shlex.split(opt.vcov) + ["--annotate", str(out / "annotated"), str(out / "rtl.dat")],
+               out / "logs" / "annotate.log", opt.timeout)
+
+    # Report each file and the total
+    table = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for p in kept:
+        row = table[p["f"]]
+        base = 0 if p["t"] == "line" else 2
+        row[base + 1] += 1
+        row[base] += p["count"] > 0
+    lines = [f"{'file':<28} {'lines':>14} {'branches':>16}"]
+    total = [0, 0, 0, 0]
+    for f in sorted(table):
+        row = table[f]
+        total = [a + b for a, b in zip(total, row)]
+        lines.append(f"{f[4:]:<28} {row[0]:>5}/{row[1]:<5} {percent(row[0], row[1]):5.1f}%"
+                     f" {row[2]:>5}/{row[3]:<5} {percent(row[2], row[3]):5.1f}%")
+    line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
+    lines.append(f"{'total':<28} {total[0]:>5}/{total[1]:<5} {line_pct:5.1f}%"
+                 f" {total[2]:>5}/{total[3]:<5} {branch_pct:5.1f}%")
+    lines.append(f"excluded points: {sum(used.values())} ({len(rules)} exclusions)")
+
+    # Report the cover points
+    covers = merge_sources([p for p in points if p.get("f") == COVER_FILE and p.get("t") not in ("line", "branch")])
+    lines.append("")
+    lines.append(f"{'cover point':<28} {'hits':>10}")
+    missed = []
+    for p in sorted(covers, key=lambda p: int(p["l"])):
+        name = p.get("o", "?")
+        lines.append(f"{name:<28} {p['count']:>10}")
+        if p["count"] == 0:
+            missed.append(name)
+    if not covers:
+        failures.append("no cover points in the coverage data")
+    report = "\n".join(lines) + "\n"
+    (out / "summary.txt").write_text(report)
+    log(report)
+
+    if line_pct < TARGET:
+        failures.append(f"line coverage {line_pct:.1f}% is below {TARGET:.0f}%")
+    if branch_pct < TARGET:
+        failures.append(f"branch coverage {branch_pct:.1f}% is below {TARGET:.0f}%")
+    for name in missed:
+        failures.append(f"cover point {name} never hit")
+    return report_end(failures, start)
+
+
+def report_end(failures, start):
+    for failure in failures:
+        log(f"run_cov: FAIL: {failure}")
+    log(f"coverage: {'passed' if not failures else 'failed'} in {time.monotonic() - start:.0f} s")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
