@@ -63,7 +63,7 @@ table is [doc/design_review.rst](doc/design_review.rst).
 | `make synth`, `make synth-small` | Synthesis at the slow corner, full size or one engine (`syn/`) |
 
 CI runs `.ci/run`, which installs its packages and calls `make lint`,
-`make elab`, `make test` and `make mutants`. The tools, their versions and the
+`make elab`, `make test`, `make formal` and `make mutants`. The tools, their versions and the
 step each one runs are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -84,6 +84,8 @@ build unless the test sets other parameters.
 | Size, full build | | 545,790 cells (140,177 registers), 46 macros, 176,420 um^2 | `make synth` |
 | Mutants | 30, at most two waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
 | Tests | all pass | 74 passed, 1 known failing | `make test` |
+| Line and branch coverage of the RTL | 90% each | 98.1% of lines, 98.4% of branches, all 9 cover points hit | `make coverage` |
+| Proofs | proved | 8 of 8 proved in full (no bound) | `make formal` |
 
 ## Known issues
 
@@ -124,6 +126,15 @@ Each line gives the issue and its reason.
   the clock by 11 ps, and the monitor's threshold products moved by up to
   250 ps between synthesis runs. Place and route (`make pnr`) has not been run,
   and hold is not timed before layout.
+- `make coverage` is not in CI yet, and it fails as a target today although
+  its figures pass. `top_mon_regs` expects at least one cycle-slip flag with
+  SLIP_THR = 1, which depends on the random sequence: it passes at its listed
+  seed but fails at seeds 1, 2 and 4 in the simulator and under Verilator's
+  random generator. The coverage builds also leave out the bound checkers,
+  because Verilator 5.052 evaluates `$stable` wrongly on a signal declared in
+  a generate loop (the checkers still run in `make test`).
+- The measurement record FIFO of `spt_meas` is not proved formally, because
+  its depth is fixed in the RTL and has no small size to prove at.
 - The 28-bit accumulators cannot saturate in a 1 to 20 ms integration (the
   bound is 29.1 ms at full scale), which conflicts with the wording of the
   jammer case. The jammer test uses a longer integration.
