@@ -182,6 +182,33 @@ package spt_lp_pkg;
     return next;
   endfunction
 
+  // Lock hysteresis shared by code lock, carrier lock and the energy test
+  localparam int unsigned LOCK_COUNT_W = 8;
+
+  typedef struct packed {
+    logic [LOCK_COUNT_W-1:0] present;
+    logic [LOCK_COUNT_W-1:0] absent;
+    logic                    lock;
+  } lock_count_t;
+
+  // Count a passing or failing dump, saturating, and set or clear the lock
+  function automatic lock_count_t lock_step(input lock_count_t old, input logic pass,
+                                            input logic [LOCK_COUNT_W-1:0] on,
+                                            input logic [LOCK_COUNT_W-1:0] off);
+    lock_count_t next;
+    next = old;
+    if (pass) begin
+      next.present = (old.present == '1) ? old.present : old.present + 1'b1;
+      next.absent  = '0;
+      if (next.present >= on) next.lock = 1'b1;
+    end else begin
+      next.present = '0;
+      next.absent  = (old.absent == '1) ? old.absent : old.absent + 1'b1;
+      if (next.absent >= off) next.lock = 1'b0;
+    end
+    return next;
+  endfunction
+
   // Costas wrap w(a): move the angle by half a cycle into [-1/4, 1/4)
   function automatic logic signed [ANGLE_W-1:0] costas_wrap(input logic signed [ANGLE_W-1:0] a);
     return (a[ANGLE_W-1] != a[ANGLE_W-2]) ? {~a[ANGLE_W-1], a[ANGLE_W-2:0]} : a;

@@ -25,7 +25,6 @@ module spt_mon
   localparam int unsigned ADDR_W = $clog2(NUM_CHANNELS);
   localparam int unsigned SAMPLE_RATE = 38_400_000;
   localparam int unsigned CN0_SCALE = 771;
-  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   // Pipeline stages: state read, marker answer, write-back and dump answer
   localparam int unsigned READ_STAGE = 2;
@@ -66,9 +65,6 @@ module spt_mon
     return {lead, below};
   endfunction
 
-  function automatic logic [COUNT_W-1:0] count_up(input logic [COUNT_W-1:0] count);
-    return (count == COUNT_MAX) ? count : count + 1'b1;
-  endfunction
 
   localparam logic [LOG_W-1:0] LOG_RATE = log_code(64'(SAMPLE_RATE));
 
@@ -168,6 +164,8 @@ module spt_mon
   logic signed [         Q_W-1:0] q_12;
   logic signed [      Q_W+10-1:0] q_scaled_13;
   logic                           present;
+  lock_count_t                    code_count_next;
+  lock_count_t                    carrier_count_next;
   logic        [     COUNT_W-1:0] code_present_next;
   logic        [     COUNT_W-1:0] code_absent_next;
   logic                           code_lock_next;
@@ -428,23 +426,17 @@ module spt_mon
   assign present = above_high_12 || (equal_high_12 && above_low_12);
 
   always_comb begin
-    code_present_next = locks_q[12].code_present;
-    code_absent_next  = locks_q[12].code_absent;
-    code_lock_next    = locks_q[12].code_lock;
-    if (present) begin
-      code_present_next = count_up(locks_q[12].code_present);
-      code_absent_next  = '0;
-      if (code_present_next >= lock_on_q[12]) begin
-        code_lock_next = 1'b1;
-      end
-    end else begin
-      code_present_next = '0;
-      code_absent_next  = count_up(locks_q[12].code_absent);
-      if (code_absent_next >= lock_off_q[12]) begin
-        code_lock_next = 1'b0;
-      end
-    end
+    code_count_next = lock_step(
+      '{locks_q[12].code_present, locks_q[12].code_absent, locks_q[12].code_lock},
+      present,
+      lock_on_q[12],
+      lock_off_q[12]
+    );
   end
+
+  assign code_present_next = code_count_next.present;
+  assign code_absent_next  = code_count_next.absent;
+  assign code_lock_next    = code_count_next.lock;
 
   always_ff @(posedge clk) begin
     q_scaled_13 <= q_12 * $signed(11'(CN0_SCALE));
@@ -454,22 +446,15 @@ module spt_mon
   assign phase_ok = locks_q[13].code_lock && phase_good_q[13];
 
   always_comb begin
-    carrier_present_next = locks_q[13].carrier_present;
-    carrier_absent_next  = locks_q[13].carrier_absent;
-    carrier_lock_next    = locks_q[13].carrier_lock;
-    if (phase_ok) begin
-      carrier_present_next = count_up(locks_q[13].carrier_present);
-      carrier_absent_next  = '0;
-      if (carrier_present_next >= lock_on_q[13]) begin
-        carrier_lock_next = 1'b1;
-      end
-    end else begin
-      carrier_present_next = '0;
-      carrier_absent_next  = count_up(locks_q[13].carrier_absent);
-      if (carrier_absent_next >= lock_off_q[13]) begin
-        carrier_lock_next = 1'b0;
-      end
-    end
+    carrier_count_next = lock_step(
+      '{locks_q[13].carrier_present, locks_q[13].carrier_absent, locks_q[13].carrier_lock},
+      phase_ok,
+      lock_on_q[13],
+      lock_off_q[13]
+    );
+    carrier_present_next = carrier_count_next.present;
+    carrier_absent_next = carrier_count_next.absent;
+    carrier_lock_next = carrier_count_next.lock;
     if (!locks_q[13].code_lock) begin
       carrier_lock_next = 1'b0;
     end

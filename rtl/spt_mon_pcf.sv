@@ -59,9 +59,6 @@ module spt_mon_pcf
     logic [COUNT_W-1:0]  side_count;
   } pcf_state_t;
 
-  function automatic logic [COUNT_W-1:0] count_up(input logic [COUNT_W-1:0] count);
-    return (count == COUNT_MAX) ? count : count + 1'b1;
-  endfunction
 
   logic                             valid_q         [ 1:LAST];
   logic        [        ADDR_W-1:0] channel_q       [ 1:LAST];
@@ -107,6 +104,7 @@ module spt_mon_pcf
   logic                             above_low_12;
   logic                             pass_12;
   pcf_state_t                       new_13;
+  lock_count_t                      energy_count;
   logic                             clean_13;
   logic                             trip_13;
 
@@ -168,7 +166,7 @@ module spt_mon_pcf
   // Count side-high dumps up, others down to zero
   always_comb begin
     if (side_high_4) begin
-      side_next = count_up(side_count_4);
+      side_next = (side_count_4 == COUNT_MAX) ? side_count_4 : side_count_4 + 1'b1;
     end else if (side_count_4 != '0) begin
       side_next = side_count_4 - 1'b1;
     end else begin
@@ -290,19 +288,15 @@ module spt_mon_pcf
     new_13 = old_q[12];
     new_13.energy_avg = energy_avg_q[12];
     new_13.side_count = side_count_q[12];
-    if (pass_12) begin
-      new_13.pass_count = count_up(old_q[12].pass_count);
-      new_13.fail_count = '0;
-      if (new_13.pass_count >= lock_on_q[12]) begin
-        new_13.tripped = 1'b0;
-      end
-    end else begin
-      new_13.pass_count = '0;
-      new_13.fail_count = count_up(old_q[12].fail_count);
-      if (new_13.fail_count >= lock_off_q[12]) begin
-        new_13.tripped = 1'b1;
-      end
-    end
+    energy_count = lock_step(
+      '{old_q[12].pass_count, old_q[12].fail_count, !old_q[12].tripped},
+      pass_12,
+      lock_on_q[12],
+      lock_off_q[12]
+    );
+    new_13.pass_count = energy_count.present;
+    new_13.fail_count = energy_count.absent;
+    new_13.tripped = !energy_count.lock;
   end
 
   always_ff @(posedge clk) begin
