@@ -365,9 +365,11 @@ saturation bit, so a marker of a new session before its first dump reports
 C/N0 0 and no lock.
 
 #. ``pw = |P|^2`` from the CORDIC magnitude (60 bits).
-#. ``nf = (nsamp * power_ref * 114) >> 17``. The factor 114 is the mean of
-   ``cos^2 + sin^2`` over the carrier table (42) times the CORDIC gain squared
-   (2.7118), rounded.
+#. ``nf = (nsamp * power_ref * 114 * MON3.NBW) >> 29``, exact, with no
+   rounding before the shift. The factor 114 is the mean of ``cos^2 + sin^2``
+   over the carrier table (42) times the CORDIC gain squared (2.7118),
+   rounded. ``NBW`` is the noise-bandwidth factor of the channel (Q4.12, see
+   `Noise-bandwidth factor`_).
 #. ``pp = pw`` on the first dump of a session, otherwise
    ``pp = pp + ((pw - pp) >>> MON0.AVG_SHIFT)`` (64 bits signed).
 #. The signal is present when ``16 * pp > MON0.SIG_THR * nf``.
@@ -386,6 +388,20 @@ C/N0 0 and no lock.
    leading one of ``x`` and ``f`` the eight bits below it (zero-filled),
    ``q = L(sig) - L(nf) + L(38400000) - L(nsamp)`` and
    ``cn0 = clamp((q * 771) >>> 8, 0, 65535)`` in dB-Hz times 256.
+
+Noise-bandwidth factor
+   ``power_ref`` is the mean power of the input samples, and it gives the noise
+   of a correlator only when the samples are independent. A front-end filter
+   correlates neighbouring samples, which raises the noise of every correlator
+   by the factor ``g = sum over k of rho(k) r(k)``, taken over all lags ``k`` in
+   samples. ``rho(k)`` is the normalized autocorrelation of the input noise as
+   it reaches the block (after filtering and 4-bit quantization), with
+   ``rho(0) = 1``, and ``r(k)`` is the normalized autocorrelation of the
+   channel's prompt replica (the code chip times the subcarrier for sine-BOC)
+   at a lag of ``k`` samples, with ``r(0) = 1``. You program
+   ``MON3.NBW = round(4096 g)`` for each channel from the front end's design.
+   Independent samples give ``g = 1`` (4096). Because ``r`` depends on the
+   modulation, channels of one front end can need different values.
 
 For BPSK-R the PCF energy test, the side-peak watchdog and recovery are
 bypassed, because E2 and L2 are always zero, and code lock rests on signal
@@ -438,8 +454,11 @@ Side-peak watchdog
    With ``s = max(|VE|, |VL|)``, a dump is side-high when
    ``16 s > MON2.WD_THR * |P|``. A counter ``w`` counts up on a side-high
    dump and down to no less than 0 otherwise. The watchdog is clean while
-   ``w`` is 0, and it trips when ``w`` reaches ``MON2.WD_LIMIT``. In a build
-   without VE and VL the watchdog is always clean.
+   ``w`` is 0, and it trips when ``w`` reaches ``MON2.WD_LIMIT``. The start
+   of a recovery clears ``w``, and ``w`` stays 0 until tracking resumes, so
+   the sweep's dumps are not counted and the first dump after the return
+   starts from a clean watchdog. In a build without VE and VL the watchdog is
+   always clean.
 
 Reported lock
    Code lock is reported only while presence holds the lock, both the energy
@@ -487,9 +506,7 @@ Recovery
 
 Details of the rules above
    The last ``RAMP_HOLD`` dumps of the kappa ramp include the current one.
-   The watchdog counter saturates at 255 and keeps counting through a sweep,
-   and it is not cleared by a recovery, so ``WD_THR`` and ``REC1.WAIT`` must
-   leave room for it to drain after a return. A sweep that fails starts again
+   The watchdog counter saturates at 255. A sweep that fails starts again
    from the first offset, returning there in two half steps with the dump after
    each skipped. The energy of an offset is the sum of ``pe`` over its
    ``DWELL`` dumps, and a ``DWELL`` of 0 counts as 1. The rule on recoveries
@@ -509,10 +526,60 @@ Record release
    the marker. A second marker of the channel, or a session event, releases a
    held record at once with the side-peak flag set and the code-lock flag of
    the window dumps seen so far, or, when no window dump has been seen, the
-   code-lock flag of the marker. A ``WINDOW`` of 0 releases the record at once
+   code-lock flag of the marker. A held record is never overwritten or
+   released twice: a second marker first releases the held record in this way
+   and is then held itself. A ``WINDOW`` of 0 releases the record at once
    with the flags of the channel's last dump. The measurement period
    must therefore exceed ``WINDOW`` integrations for records to carry a full
    evaluation.
+
+Recommended monitor settings
+   The settings below are the ones the specification recommends for
+   integrations of 1 ms, and the no-signal and pull-in checks use them. The
+   fields that apply to sine-BOC only are ignored for BPSK-R.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Field
+        - Value
+        - Meaning
+      * - ``MON0.SIG_THR``
+        - 40
+        - Signal present above 2.5 times the noise floor
+      * - ``MON0.AVG_SHIFT``
+        - 3
+        - Power averages over about eight dumps
+      * - ``MON0.LOCK_ON``, ``MON0.LOCK_OFF``
+        - 4, 8
+        - Dumps to set and to clear a lock
+      * - ``MON1.PLI_THR``
+        - 5243
+        - Phase-good below 0.08 cycle
+      * - ``MON1.WINDOW``
+        - 1
+        - One dump after ``S`` judges a held record
+      * - ``MON2.ENERGY_THR``
+        - 6 for M = 2, 1 for M = 4, 0 above
+        - The main peak's PCF energy is about 0.7 of ``|P|^2`` for M = 2 and 0.18 for M = 4
+      * - ``MON2.WD_THR``, ``MON2.WD_LIMIT``
+        - 16, 4
+        - Side-high when VE or VL exceeds P
+      * - ``MON2.SLIP_THR``
+        - 51
+        - A slip is a phase error of 0.2 cycle or more
+      * - ``REC0.STEP``, ``REC0.COUNT``
+        - the widest step allowed by `Recovery`_, at most 12,288, and the fewest offsets that cover 3 chips
+        -
+      * - ``REC0.DWELL``, ``REC0.MAX_FAIL``
+        - 4, 3
+        -
+      * - ``REC1.WAIT``, ``REC1.LOCK_HOLD``, ``REC1.RAMP_HOLD``
+        - 30, 20, 10
+        -
+      * - ``MON3.NBW``
+        - ``round(4096 g)`` for the front end
+        - See `Noise-bandwidth factor`_
 
 Measurements
 ------------
@@ -587,7 +654,7 @@ monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
      - VERSION
      - RO
      - 0x0001_0000
-     - Design version.
+     - [31:16] major and [15:0] minor release number (release 1.0).
    * - 0x004
      - BUILD
      - RO
@@ -761,10 +828,14 @@ monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
      - REC1
      - RW cfg
      - [7:0] WAIT, [15:8] LOCK_HOLD, [23:16] RAMP_HOLD (dumps each).
+   * - 0x0C
+     - MON3
+     - RW cfg
+     - [15:0] NBW, the noise-bandwidth factor (Q4.12).
 
 Other offsets of the monitor window return SLVERR. The loop processor numbers
 the configuration words 0 to 22 for the channel window's words 0x00 to 0x58
-and 23 to 25 for MON2, REC0 and REC1.
+and 23 to 26 for MON2, REC0, REC1 and MON3.
 
 Channel words marked "cfg" and the handover words are kept in a RAM with
 parity. Their contents are undefined after reset, so you must write every
