@@ -33,6 +33,7 @@ help:
 	@echo "make vbuild  Verilator build of the testbench $(TB_F) (top $(TB_TOP))"
 	@echo "make formal  proofs of the dump FIFO, RAM wrapper, AXI4-Lite front end and arbiter (dv/formal)"
 	@echo "make coverage  line and branch coverage of the RTL under Verilator (dv/cov)"
+	@echo "make seeds   every test with random stimulus at N=$(N) seeds derived from its listed one; TEST_ARGS as for test"
 	@echo "make mutants deliberate one-line RTL faults run against their tests (dv/mutants)"
 	@echo "make synth   synthesis of the full-size build at the slow corner (synth-small: one engine)"
 	@echo "make clean   remove $(BUILD)/"
@@ -63,6 +64,12 @@ $(addprefix elab-,$(BUILDS)): elab-%: check-files
 
 test:
 	$(PYTHON) dv/run_tests.py --sim '$(SIM)' --logdir $(BUILD)/test $(TEST_ARGS)
+
+# Seed sweep: random tests at N further seeds (CI runs the listed seeds only)
+N ?= 10
+.PHONY: seeds
+seeds:
+	$(PYTHON) dv/run_tests.py --sim '$(SIM)' --logdir $(BUILD)/seeds --seeds $(N) $(TEST_ARGS)
 
 vbuild: check-files
 	@[ -f $(TB_F) ] || { echo "ERROR: missing file $(TB_F) (top-level testbench list)"; exit 1; }

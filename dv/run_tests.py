@@ -13,10 +13,19 @@ has a line starting "TEST PASSED" and no line containing "TEST FAILED",
 "Error" or "FATAL". A failing test named in dv/tests/known_failing.list
 (name  reason...) counts as known failing and does not fail the run.
 Exit status: 0 if every other test passed, 1 if not, 2 if the lists are bad.
+
+With --seeds N, every test whose stimulus is random runs at N other seeds
+instead of its listed one: 1000 * seed + k for k = 1 to N, so each run can be
+repeated by hand. A test counts as random when a source of its testbench (the
+dv/ files of its filelist and the .svh files of its include folders) draws
+random numbers, or, for a Python test, when the script seeds a generator.
+Tests with fixed stimulus are named and skipped. Logs are NAME.sSEED.log, and
+every failure is printed again at the end with its seed.
 """
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import signal
 import subprocess
@@ -27,6 +36,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BAD_WORDS = ("TEST FAILED", "Error", "FATAL")
+RANDOM_CALLS = re.compile(r"\$urandom|\$random|\brandomize\s*\(|\$dist_")
+PYTHON_RANDOM = re.compile(r"default_rng|np\.random\.|\brandom\.seed")
+SEED_STRIDE = 1000
 
 
 def read_list(path, min_fields):
@@ -55,6 +67,44 @@ def load_tests(path):
     return tests
 
 
+def list_sources(flist, seen=None):
+    """Testbench sources of a filelist: its dv/ files, nested lists and include folders' .svh files."""
+    seen = set() if seen is None else seen
+    sources = []
+    for line in (ROOT / flist).read_text().splitlines():
+        words = line.split("//", 1)[0].split()
+        if not words:
+            continue
+        if words[0] == "-f" and len(words) > 1 and words[1] not in seen:
+            seen.add(words[1])
+            sources += list_sources(words[1], seen)
+        elif words[0].startswith("+incdir+"):
+            for folder in words[0][len("+incdir+"):].split("+"):
+                if folder:
+                    sources += sorted((ROOT / folder).glob("*.svh"))
+        elif words[0].startswith("dv/"):
+            sources.append(ROOT / words[0])
+    return sources
+
+
+def random_stimulus(args):
+    """Whether a test draws random stimulus from its seed, and the file that shows it."""
+    script = args[0]
+    if script.endswith(".py"):
+        files, pattern = [ROOT / script], PYTHON_RANDOM
+    else:
+        files, pattern = list_sources(script), RANDOM_CALLS
+    for path in files:
+        if path.exists() and pattern.search(path.read_text(errors="replace")):
+            return True, str(path.relative_to(ROOT))
+    return False, "no random call in " + (script if script.endswith(".py") else "its testbench")
+
+
+def derived_seeds(seed, count):
+    """Seeds of a seed sweep, reproducible from the listed seed."""
+    return [SEED_STRIDE * int(seed) + k for k in range(1, count + 1)]
+
+
 running = set()  # process groups of running simulations, ended on interrupt
 running_lock = threading.Lock()
 
@@ -67,9 +117,9 @@ def command(args, sim):
     return sim + args
 
 
-def run_one(name, args, sim, timeout, logdir):
+def run_one(name, args, sim, timeout, logdir, logname=None):
     """Run one test; return (passed, reason, seconds)."""
-    log = logdir / f"{name}.log"
+    log = logdir / f"{logname or name}.log"
     cmd = command(args, sim)
     start = time.monotonic()
     with open(log, "w") as out:
@@ -123,6 +173,8 @@ def main():
     ap.add_argument("--list", default="dv/tests/tests.list", type=Path)
     ap.add_argument("--known", default="dv/tests/known_failing.list", type=Path)
     ap.add_argument("--logdir", default="build/test", type=Path)
+    ap.add_argument("--seeds", type=int, default=0,
+                    help="run each test with random stimulus at this many derived seeds")
     opt = ap.parse_args()
 
     tests = load_tests(ROOT / opt.list)
@@ -136,22 +188,43 @@ def main():
     if not tests:
         sys.exit(f"no tests in {opt.list}")
 
+    # Expand a seed sweep: every random test once per derived seed, seed by seed
+    runs = [(name, args, name) for name, args in tests]
+    if opt.seeds > 0:
+        swept = []
+        for name, args in tests:
+            random, why = random_stimulus(args)
+            if random:
+                swept.append((name, args))
+            else:
+                print(f"run_tests: {name} skipped, fixed stimulus ({why})", flush=True)
+        runs = []
+        for k in range(opt.seeds):
+            for name, args in swept:
+                seed = derived_seeds(args[2], opt.seeds)[k]
+                runs.append((name, [args[0], args[1], str(seed)] + args[3:], f"{name}.s{seed}"))
+        if not runs:
+            sys.exit(f"no test with random stimulus in {opt.list}")
+
     sim = shlex.split(opt.sim)
     if not os.path.isabs(sim[0]) and "/" in sim[0]:
         sim[0] = str(ROOT / sim[0])
     logdir = ROOT / opt.logdir
     logdir.mkdir(parents=True, exist_ok=True)
     jobs = max(1, opt.jobs)
-    print(f"run_tests: {len(tests)} test(s), {jobs} at a time, logs in {opt.logdir}/", flush=True)
+    print(f"run_tests: {len(runs)} run(s) of {len(tests)} test(s), {jobs} at a time,"
+          f" logs in {opt.logdir}/", flush=True)
 
     passed = failed = known_failing = 0
+    failures = []
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
     try:
-        futures = {pool.submit(run_one, name, args, sim, opt.timeout, logdir): name
-                   for name, args in tests}
+        futures = {pool.submit(run_one, name, args, sim, opt.timeout, logdir, logname): (name, args, logname)
+                   for name, args, logname in runs}
         for fut in concurrent.futures.as_completed(futures):
-            name = futures[fut]
+            name, args, logname = futures[fut]
             ok, reason, secs = fut.result()
+            label = f"{name} seed {args[2]}" if opt.seeds > 0 else name
             if ok:
                 passed += 1
                 status = "PASS"
@@ -159,10 +232,12 @@ def main():
             elif name in known:
                 known_failing += 1
                 status, note = "KNOWN-FAIL", f"  ({reason}; known: {known[name]})"
+                failures.append((status, name, args[2], reason, logname))
             else:
                 failed += 1
-                status, note = "FAIL", f"  ({reason}) see {opt.logdir}/{name}.log"
-            print(f"{status:<10} {name:<32} {secs:7.1f} s{note}", flush=True)
+                status, note = "FAIL", f"  ({reason}) see {opt.logdir}/{logname}.log"
+                failures.append((status, name, args[2], reason, logname))
+            print(f"{status:<10} {label:<40} {secs:7.1f} s{note}", flush=True)
     except KeyboardInterrupt:
         pool.shutdown(wait=False, cancel_futures=True)
         with running_lock:
@@ -174,10 +249,30 @@ def main():
         raise
     pool.shutdown()
 
+    # Repeat every failure of a sweep with its seed and the first failing line
+    if opt.seeds > 0 and failures:
+        print("seed failures:")
+        for status, name, seed, reason, logname in sorted(failures, key=lambda f: (f[1], int(f[2]))):
+            print(f"  {status:<10} {name} seed {seed}: {reason}: {first_failure(logdir / (logname + '.log'))}")
+            print(f"             rerun: {shlex.join(command(runs_args(runs, logname), sim))}")
+
     if known_failing:
         print(f"known failing: {known_failing} (listed in dv/tests/known_failing.list)")
     print(f"test: {passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def runs_args(runs, logname):
+    return next(args for _, args, label in runs if label == logname)
+
+
+def first_failure(log):
+    """First line of a log that names a failure, or a note that none does."""
+    with open(log, errors="replace") as f:
+        for line in f:
+            if not line.startswith("#") and any(word in line for word in BAD_WORDS):
+                return line.strip()[:200]
+    return "no failure line in the log"
 
 
 if __name__ == "__main__":
