@@ -410,6 +410,7 @@ package spt_lp_boc_pkg;
     int  wait_dumps;
     int  lock_hold;
     int  ramp_hold;
+    int  nbw;
 
     function new(int m = 2, real delta = 0.2);
       this.m = m;
@@ -440,6 +441,7 @@ package spt_lp_boc_pkg;
       ramp_hold = 10;
       dwell = 4;
       max_fail = 3;
+      nbw = 4096;
       fit_sweep();
     endfunction
 
@@ -539,6 +541,8 @@ package spt_lp_boc_pkg;
       bank.wait_dumps = 8'(wait_dumps);
       bank.lock_hold = 8'(lock_hold);
       bank.ramp_hold = 8'(ramp_hold);
+      bank.nbw = 16'(nbw);
+      bank.mon3_upper = 16'h0;
       loop_coefficients(dll_bandwidth_wide, fll_bandwidth_wide, kappa_pull, dll_order_wide, coefs);
       foreach (coefs[k]) bank.wide[k] = coefs[k];
       loop_coefficients(dll_bandwidth_track, 0.0, kappa_track, 2, coefs);

@@ -103,6 +103,10 @@ package spt_lp_tb_pkg;
     logic [7:0]  lock_hold;
     logic [7:0]  ramp_hold;
 
+    // Noise-bandwidth factor, 4096 for the white correlator noise of the stimulus
+    logic [15:0] nbw;
+    logic [15:0] mon3_upper;
+
     // Draw a bank: mostly loop gains a receiver would use, sometimes any value
     function void draw(bit extreme);
       real gain;
@@ -128,7 +132,12 @@ package spt_lp_tb_pkg;
       slip_thr = 8'd255;
       {rec_step, rec_count, dwell, max_fail} = $urandom;
       {wait_dumps, lock_hold, ramp_hold} = 24'($urandom);
+      nbw = 16'd4096;
+      mon3_upper = 16'h0;
       if (extreme) begin
+        // Any factor, to exercise the full width of the noise-floor product
+        if (chance(50)) nbw = 16'($urandom);
+        if (chance(20)) mon3_upper = 16'($urandom);
         sig_thr = 8'($urandom);
         avg_shift = 4'($urandom);
         lock_on = 8'($urandom_range(1, 255));
@@ -171,6 +180,7 @@ package spt_lp_tb_pkg;
         CFG_WORDS + MON_MON2 / 4: return {slip_thr, wd_limit, wd_thr, energy_thr};
         CFG_WORDS + MON_REC0 / 4: return {max_fail, dwell, rec_count, rec_step};
         CFG_WORDS + MON_REC1 / 4: return {8'h0, ramp_hold, lock_hold, wait_dumps};
+        LPW_MON3: return {mon3_upper, nbw};
         default: begin
           if (w >= CH_COEF_TRACK / 4 && w < CH_COEF_TRACK / 4 + NUM_COEF)
             return track[w - CH_COEF_TRACK / 4];
@@ -513,7 +523,7 @@ package spt_lp_tb_pkg;
     endfunction
 
     function void queue_bank(int channel, bit bank);
-      for (int w = 0; w < CFG_WORDS_ALL; w++)
+      for (int w = 0; w < LP_CFG_WORDS; w++)
         queue_cfg(channel, bank, w, chan[channel].bank[bank].word(w));
     endfunction
 

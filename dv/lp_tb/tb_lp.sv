@@ -293,7 +293,7 @@ module tb_lp #(
       if (chance(20)) begin
         // Background writes to a bank nobody uses
         c = $urandom_range(0, NUM_CHANNELS - 1);
-        env.queue_cfg(c, ~env.chan[c].gen[0], $urandom_range(0, CFG_WORDS_ALL - 1), $urandom);
+        env.queue_cfg(c, ~env.chan[c].gen[0], $urandom_range(0, LP_CFG_WORDS - 1), $urandom);
       end
       wait_cycles($urandom_range(0, 700));
       wait_queued_below(24);

@@ -680,6 +680,7 @@
     bank.wd_thr = 8'(chance(10) ? $urandom : $urandom_range(8, 32));
     bank.wd_limit = 8'(chance(10) ? $urandom_range(1, 255) : $urandom_range(1, 10));
     bank.slip_thr = 8'($urandom);
+    if (chance(15)) bank.nbw = 16'($urandom_range(1024, 16384));
     bank.rec_step = 16'($urandom_range(1, 65535));
     bank.rec_count = 8'($urandom_range(2, 40));
     bank.dwell = 4'($urandom_range(1, 15));

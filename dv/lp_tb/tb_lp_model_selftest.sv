@@ -84,8 +84,9 @@ module tb_lp_model_selftest;
               (6 << 16) | 1000, (2 << 16) | 300};
     wide = '{(6 << 16) | 30000, (2 << 16) | 700, (9 << 16) | 40000, (4 << 16) | 5000,
              (1 << 16) | 20, (7 << 16) | 1000, (3 << 16) | 300};
-    for (int w = 0; w < CFG_WORDS_ALL; w++) lp.cfg_write(channel, bank, w, 32'h0);
+    for (int w = 0; w < LP_CFG_WORDS; w++) lp.cfg_write(channel, bank, w, 32'h0);
     lp.cfg_write(channel, bank, CFG_WORDS + MON_MON2 / 4, 32'hFF00_0000);
+    lp.cfg_write(channel, bank, LPW_MON3, 32'd4096);
     lp.cfg_write(channel, bank, CH_CODE_NOMINAL / 4, 114432000);
     lp.cfg_write(channel, bank, CH_AID / 4, 10894);
     lp.cfg_write(channel, bank, CH_MON0 / 4, (2 << 24) | (2 << 16) | (2 << 8) | 32);
@@ -295,6 +296,153 @@ module tb_lp_model_selftest;
     check("lock time in the new session", mrec.lock_time, 1);
   endtask
 
+  // Check the noise floor with the noise-bandwidth factor against products worked in integers
+  task automatic check_noise_floor();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    $display("lp_model_selftest: noise floor");
+    check("nf, NBW 4096 equals the old floor", noise_floor(38400, 60 * 512 * 256, 4096), 262656000);
+    check("nf, NBW 6000", noise_floor(38400, 60 * 512 * 256, 6000), 384750000);
+    check("nf, NBW 1, truncated", noise_floor(12345, 33554431, 1), 87958);
+    check("nf, every factor at full scale (73-bit product)",
+          noise_floor(24'hFF_FFFF, 26'h3FF_FFFF, 16'hFFFF), 64'd15667800453137);
+    check("nf, NBW 0", noise_floor(38400, 60 * 512 * 256, 0), 0);
+
+    // Through a dump: MON3 bits 31:16 are not part of NBW
+    lp = new(64);
+    write_bank(lp, 3, 1'b0, 20000);
+    lp.cfg_write(3, 1'b0, LPW_MON3, 32'hBEEF_1770);
+    lp.session(3, 8'd1, 1'b1, 4'd0);
+    lp.process(make_dump(3, 1, 0, 0, 0, 0, 0, 1000, 0, 38400, 60 * 512 * 256, 0),
+               has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("nf of a dump with MON3 0xBEEF1770", lp.last.noise_floor, 384750000);
+  endtask
+
+  // Check that a recovery clears the watchdog and holds it at 0 until tracking resumes
+  task automatic check_watchdog_recovery();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    dump_rec_t rec;
+    int recovery_dumps;
+    $display("lp_model_selftest: watchdog across a recovery");
+    lp = new(64);
+    write_bank(lp, 40, 1'b0, 20000);
+    lp.cfg_write(40, 1'b0, CH_MODE / 4, 32'h23);
+    lp.cfg_write(40, 1'b0, CH_MON0 / 4, (1 << 24) | (1 << 16) | 16);
+    lp.cfg_write(40, 1'b0, CFG_WORDS + MON_MON2 / 4, {8'd255, 8'd3, 8'd16, 8'd0});
+    lp.cfg_write(40, 1'b0, CFG_WORDS + MON_REC0 / 4, {4'd4, 4'd1, 8'd3, 16'h8000});
+    lp.cfg_write(40, 1'b0, CFG_WORDS + MON_REC1 / 4, {8'd0, 8'd10, 8'd10, 8'd200});
+    lp.session(40, 8'd1, 1'b1, 4'd0);
+
+    // Every dump is side-high: VE twice P, signal present, energy test off
+    rec = make_dump(40, 1, 0, 0, 0, 0, 0, 1 << 20, 0, 2048, 60 * 512 * 256, 0);
+    rec.acc[CORR_VE] = '{re: ACC_W'(1 << 21), im: ACC_W'(0)};
+    for (int k = 1; k <= 2; k++) begin
+      lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("side-high dump %0d counts up", k), lp.last.side_count, k);
+      check($sformatf("side-high dump %0d side peak", k), stat.side_peak, 1);
+      check($sformatf("side-high dump %0d no recovery", k), stat.recovery, 0);
+    end
+
+    // The third trips the watchdog; its flag shows the trip, then the count is cleared
+    lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("trip dump starts a recovery", stat.recovery, 1);
+    check("trip dump side peak", stat.side_peak, 1);
+    check("trip dump clears the count", lp.last.side_count, 0);
+    check("trip dump steps to the first offset", upd.code_step, -64'sd6442450944);
+
+    // Side-high dumps of the sweep and the return are not counted
+    recovery_dumps = 0;
+    while (lp.in_recovery(40) && recovery_dumps < 20) begin
+      lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+      recovery_dumps++;
+      check($sformatf("recovery dump %0d count held at 0", recovery_dumps), lp.last.side_count, 0);
+      check($sformatf("recovery dump %0d watchdog clean", recovery_dumps), stat.side_peak, 0);
+    end
+    check("dumps from the trip to the end of the return", recovery_dumps, 8);
+
+    // The first dump after the return starts from a clean watchdog
+    lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("first dump after the return counts from 0", lp.last.side_count, 1);
+    check("first dump after the return in tracking", stat.recovery, 0);
+  endtask
+
+  // Check held sine-BOC records: a second marker releases the held one, then is held itself
+  task automatic check_held_records();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    dump_rec_t dump;
+    dump_rec_t marker;
+    $display("lp_model_selftest: held records");
+    lp = new(64);
+    write_bank(lp, 50, 1'b0, 20000 | (2 << 16));
+    lp.cfg_write(50, 1'b0, CH_MODE / 4, 32'h23);
+    lp.cfg_write(50, 1'b0, CH_MON0 / 4, (1 << 24) | (1 << 16) | 16);
+    lp.cfg_write(50, 1'b0, CFG_WORDS + MON_MON2 / 4, {8'd255, 8'd200, 8'd255, 8'd0});
+    lp.cfg_write(50, 1'b0, CFG_WORDS + MON_REC1 / 4, {8'd0, 8'd10, 8'd10, 8'd200});
+    lp.session(50, 8'd1, 1'b1, 4'd0);
+    dump = make_dump(50, 1, 0, 0, 0, 0, 0, 1 << 20, 0, 2048, 60 * 512 * 256, 0);
+    dump.sample = SAMPLE_TAG_W'(1000);
+    lp.process(dump, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("locked before the markers", stat.code_lock, 1);
+    marker = '0;
+    marker.kind = REC_MARKER;
+    marker.channel = 50;
+    marker.session = 1;
+
+    // First marker held, second releases it early and is held
+    marker.sample = SAMPLE_TAG_W'(1100);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("first marker held", has_rec, 0);
+    marker.sample = SAMPLE_TAG_W'(1200);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("second marker releases one record", has_rec, 1);
+    check("released record is the first marker's", mrec.sample, 1100);
+    check("early release sets the side-peak flag", mrec.flags[FLAG_SIDE_PEAK], 1);
+    check("early release keeps the marker's code lock", mrec.flags[FLAG_CODE_LOCK], 1);
+    check("second marker now held", lp.held_record(50), 1);
+
+    // Its window of two dumps releases it with the flags of those dumps
+    dump.sample = SAMPLE_TAG_W'(3000);
+    lp.process(dump, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("one window dump keeps it held", has_rec, 0);
+    dump.sample = SAMPLE_TAG_W'(5000);
+    lp.process(dump, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("window release", has_rec, 1);
+    check("window release of the second marker", mrec.sample, 1200);
+    check("window release without side peak", mrec.flags[FLAG_SIDE_PEAK], 0);
+    check("window release with code lock", mrec.flags[FLAG_CODE_LOCK], 1);
+
+    // A session event releases a held record, and the new session's marker is held afresh
+    marker.sample = SAMPLE_TAG_W'(5100);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    lp.session(50, 8'd2, 1'b1, 4'd0);
+    check("session event releases one record", lp.released.size(), 1);
+    mrec = lp.released.pop_front();
+    check("session release of the held marker", mrec.sample, 5100);
+    check("session release sets the side-peak flag", mrec.flags[FLAG_SIDE_PEAK], 1);
+    marker.session = 2;
+    marker.sample = SAMPLE_TAG_W'(5200);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("new session marker held", has_rec, 0);
+    check("new session marker held, nothing queued", lp.released.size(), 0);
+  endtask
+
   // Check the 24-bit aiding scale against the 16-bit one on the same loop
   task automatic check_aid_scale();
     spt_lp_model lp;
@@ -448,6 +596,9 @@ module tb_lp_model_selftest;
     check_recovery_steps();
     check_lock_time();
     check_aid_scale();
+    check_noise_floor();
+    check_watchdog_recovery();
+    check_held_records();
 
     $display("lp_model_selftest: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0) begin

@@ -15,6 +15,13 @@ package spt_lp_model_pkg;
   localparam int unsigned LPW_MON2 = CFG_WORDS;
   localparam int unsigned LPW_REC0 = CFG_WORDS + 1;
   localparam int unsigned LPW_REC1 = CFG_WORDS + 2;
+  localparam int unsigned LPW_MON3 = CFG_WORDS + 3;
+
+  // Configuration words of a bank, MON3 (word 26) included
+  localparam int unsigned LP_CFG_WORDS = CFG_WORDS + 4;
+
+  // Noise floor: NBW is Q4.12, so the shift grows by 12
+  localparam int unsigned NOISE_NBW_SHIFT = NOISE_SHIFT + 12;
 
   localparam longint unsigned CN0_SAMPLE_RATE = 38400000;
   localparam int CN0_SCALE = 771;
@@ -24,7 +31,7 @@ package spt_lp_model_pkg;
   // First recovery offset, -1.5 chips in chips times 2^32
   localparam longint REC_FIRST_OFFSET = -64'sd6442450944;
 
-  typedef logic [CFG_WORDS_ALL-1:0][31:0] lp_bank_t;
+  typedef logic [LP_CFG_WORDS-1:0][31:0] lp_bank_t;
 
   // Where a sine-BOC channel stands in its recovery sequence
   typedef enum int {
@@ -203,6 +210,15 @@ package spt_lp_model_pkg;
     return q < 0 ? 0 : q;
   endfunction
 
+  // nf = (nsamp * power_ref * 114 * NBW) >> 29 without rounding; the product needs 73 bits
+  function automatic longint unsigned noise_floor(input logic [NSAMP_W-1:0] nsamp,
+                                                  input logic [POWER_W-1:0] power_ref,
+                                                  input logic [15:0] nbw);
+    logic [127:0] product;
+    product = 128'(nsamp) * 128'(power_ref) * 128'(NOISE_GAIN) * 128'(nbw);
+    return 64'(product >> NOISE_NBW_SHIFT);
+  endfunction
+
   // Samples from the lock dump to S, modulo 2^41, clamped to 32 bits
   function automatic logic [31:0] lock_time(input logic [SAMPLE_TAG_W-1:0] lock_sample,
                                             input logic [SAMPLE_TAG_W-1:0] sample);
@@ -334,7 +350,7 @@ package spt_lp_model_pkg;
 
   // One object models the loop processor of the whole block:
   //   spt_lp_model lp = new(64);
-  //   lp.cfg_write(channel, bank, word, data)  word 0..25 of a bank (23..25 are MON2, REC0, REC1)
+  //   lp.cfg_write(channel, bank, word, data)  word 0..26 of a bank (23..26 are MON2, REC0, REC1, MON3)
   //   lp.session(channel, tag, running, gen)   session event from the registers
   //   lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec)
   // Calls act in the order they are made, and only the order of one channel's
@@ -387,9 +403,9 @@ package spt_lp_model_pkg;
       released.delete();
     endfunction
 
-    // Configuration word 0..25 of a bank
+    // Configuration word 0..26 of a bank
     function void cfg_write(int channel, bit bank, int word, logic [31:0] data);
-      if (channel < 0 || channel >= num_channels || word < 0 || word >= CFG_WORDS_ALL) begin
+      if (channel < 0 || channel >= num_channels || word < 0 || word >= LP_CFG_WORDS) begin
         $error("spt_lp_model: cfg_write out of range (channel %0d word %0d)", channel, word);
         return;
       end
@@ -651,7 +667,7 @@ package spt_lp_model_pkg;
 
       // Prompt power and noise floor; a recovery reseeds the average at its first dwell dump
       pw = longint'(mag_p) * longint'(mag_p);
-      nf = (longint'(rec.nsamp) * longint'(rec.power_ref) * NOISE_GAIN) >> NOISE_SHIFT;
+      nf = noise_floor(rec.nsamp, rec.power_ref, cfg[LPW_MON3][15:0]);
       if (ch.first || (boc && ch.phase == REC_DWELL && ch.dwell_index == 0))
         ch.prompt_avg = longint'(pw);
       else ch.prompt_avg = ch.prompt_avg + ((longint'(pw) - ch.prompt_avg) >>> avg_shift);
@@ -730,6 +746,9 @@ package spt_lp_model_pkg;
           ch.reported = 1'b0;
           ch.lock_run = 0;
         end
+
+        // Clear the watchdog after the dump that starts a recovery has been judged
+        if (started) ch.side_count = 0;
       end else begin
         ch.reported = ch.code_lock;
       end
@@ -874,14 +893,17 @@ package spt_lp_model_pkg;
       energy_clean = !ch.energy_tripped && energy_pass;
       energy_trip = fail_before < int'(lock_off) && ch.energy_fail_count >= int'(lock_off);
 
-      // Watchdog on the larger of VE and VL against P
+      // Watchdog on the larger of VE and VL against P. Its count stays at 0 while a recovery
+      // is in progress, so the sweep's dumps are not counted.
       side_high = 1'b0;
       side_before = ch.side_count;
       if (vevl_enable) begin
         side = longint'(magnitude(rec.acc[CORR_VE]));
         if (longint'(magnitude(rec.acc[CORR_VL])) > side) side = longint'(magnitude(rec.acc[CORR_VL]));
         side_high = 16 * side > longint'(cfg[LPW_MON2][15:8]) * longint'(mag_p);
-        if (side_high) begin
+        if (ch.phase != REC_TRACK) begin
+          ch.side_count = 0;
+        end else if (side_high) begin
           if (ch.side_count < COUNT_MAX) ch.side_count++;
         end else if (ch.side_count > 0) begin
           ch.side_count--;

@@ -37,7 +37,7 @@ package spt_model_pkg;
   localparam int unsigned CHAN_WORDS = 32;
   localparam int unsigned MON_BASE = MON_WINDOW_BASE;
   localparam int unsigned MON_STRIDE = MON_WINDOW_SIZE;
-  localparam int unsigned MON_WORDS = CFG_WORDS_ALL - CFG_WORDS;
+  localparam int unsigned MON_WORDS = LP_CFG_WORDS - CFG_WORDS;
   // Shadow words: the channel window, then the monitor window
   localparam int unsigned SHADOW_WORDS = CHAN_WORDS + MON_WORDS;
 
@@ -80,6 +80,7 @@ package spt_model_pkg;
   localparam int unsigned W_MON2 = CFG_WORDS + MON_MON2 / 4;
   localparam int unsigned W_REC0 = CFG_WORDS + MON_REC0 / 4;
   localparam int unsigned W_REC1 = CFG_WORDS + MON_REC1 / 4;
+  localparam int unsigned W_MON3 = LPW_MON3;
 
   typedef logic [REC_BEATS-1:0][63:0] rec_beats_t;
 
@@ -107,7 +108,7 @@ package spt_model_pkg;
     return 20'(MON_BASE + channel * MON_STRIDE + offset);
   endfunction
 
-  // Address of loop-processor configuration word w (0 to 25)
+  // Address of loop-processor configuration word w (0 to 26)
   function automatic logic [19:0] cfg_addr(int unsigned channel, int unsigned w);
     if (w < CFG_WORDS) return chan_addr(channel, 4 * w);
     return mon_addr(channel, 4 * (w - CFG_WORDS));
@@ -267,7 +268,7 @@ package spt_model_pkg;
     bit          word_bad[NUM_CHANNELS][SHADOW_WORDS];
 
     // Channel state behind STATUS
-    logic [31:0]          committed[NUM_CHANNELS][CFG_WORDS_ALL];
+    logic [31:0]          committed[NUM_CHANNELS][LP_CFG_WORDS];
     bit                   has_commit[NUM_CHANNELS];
     logic [GEN_W-1:0]     gen[NUM_CHANNELS];
     logic [SESSION_W-1:0] session[NUM_CHANNELS];
@@ -414,7 +415,7 @@ package spt_model_pkg;
     endfunction
 
     // Engine-side configuration of a word set
-    function eng_cfg_t eng_cfg(logic [31:0] w[CFG_WORDS_ALL]);
+    function eng_cfg_t eng_cfg(logic [31:0] w[LP_CFG_WORDS]);
       eng_cfg_t cfg;
       cfg.boc = w[W_MODE][0];
       cfg.boc_m = w[W_MODE][7:4];
@@ -494,7 +495,7 @@ package spt_model_pkg;
       bit bad;
       host_cmd_t cmd;
       bad = 1'b0;
-      for (int w = 0; w < CFG_WORDS_ALL; w++) begin
+      for (int w = 0; w < LP_CFG_WORDS; w++) begin
         if (!word_known[c][shadow_index(w)])
           notes.push_back($sformatf("COMMIT of channel %0d with word %0d unwritten", c, w));
         bad |= word_bad[c][shadow_index(w)];
@@ -514,14 +515,14 @@ package spt_model_pkg;
 
       // Accept: new generation to engine and loop processor
       gen[c] = gen[c] + 1'b1;
-      for (int w = 0; w < CFG_WORDS_ALL; w++) committed[c][w] = words[c][shadow_index(w)];
+      for (int w = 0; w < LP_CFG_WORDS; w++) committed[c][w] = words[c][shadow_index(w)];
       has_commit[c] = 1'b1;
       cause_known[c] = 1'b0;
       if (running[c]) begin
         busy[c] = 1'b1;
         busy_gen[c] = gen[c];
       end
-      for (int w = 0; w < CFG_WORDS_ALL; w++) lp.cfg_write(c, gen[c][0], w, committed[c][w]);
+      for (int w = 0; w < LP_CFG_WORDS; w++) lp.cfg_write(c, gen[c][0], w, committed[c][w]);
       cmd = '0;
       cmd.kind = CMD_CONFIG;
       cmd.slot = SLOT_W'(c % CHANNELS_PER_ENGINE);
@@ -713,7 +714,7 @@ package spt_model_pkg;
       word_bad[c][i] = control[1];
     endfunction
 
-    // Monitor window: MON2, REC0 and REC1 are configuration words
+    // Monitor window: MON2, REC0, REC1 and MON3 are configuration words
     function logic [1:0] write_mon(int unsigned c, int unsigned w, logic [31:0] data, logic [3:0] strb);
       if (w >= MON_WORDS) return RESP_SLVERR;
       if (busy[c]) return RESP_SLVERR;
