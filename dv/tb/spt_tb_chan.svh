@@ -119,6 +119,10 @@ class spt_chan extends spt_truth;
   bit          open_loop;
   // Handover code error added to the scenario's, chips
   real         code_offset;
+  // Front end the channel was built for, and its noise-bandwidth factor (Q4.12,
+  // rounded to nearest by the cast)
+  spt_synth    front_end;
+  int unsigned nbw;
 
   function new(int unsigned channel);
     super.new();
@@ -192,6 +196,46 @@ class spt_chan extends spt_truth;
     set_monitor_defaults();
     set_gains(CH_COEF_TRACK / 4, fast && track.dll_prop > 0.0 ? gains_track_fast() : track, slope);
     set_gains(CH_COEF_WIDE / 4, wide, slope);
+    front_end = synth;
+    set_nbw();
+  endfunction
+
+  // Normalized autocorrelation of the prompt replica at a lag in chips, for a
+  // random code: the aperiodic autocorrelation of the chip's M sub-chips of
+  // alternating sign (one for BPSK-R), linear between whole sub-chip lags
+  function real replica_corr(real lag_chips);
+    int sub, whole;
+    real x, frac, at_whole, at_next;
+    sub = boc_m == 0 ? 1 : int'(boc_m);
+    x = (lag_chips < 0.0 ? -lag_chips : lag_chips) * real'(sub);
+    whole = int'($floor(x));
+    frac = x - real'(whole);
+    at_whole = whole < sub ? real'(sub - whole) * (whole % 2 == 0 ? 1.0 : -1.0) : 0.0;
+    at_next = whole + 1 < sub ? real'(sub - whole - 1) * (whole % 2 == 0 ? -1.0 : 1.0) : 0.0;
+    return ((1.0 - frac) * at_whole + frac * at_next) / real'(sub);
+  endfunction
+
+  // Noise-bandwidth factor g: the quantized noise correlation of the front end
+  // against the replica correlation, over every lag in samples
+  function real noise_bandwidth();
+    real g;
+    g = 1.0;
+    for (int lag = 1; lag <= NOISE_LAGS; lag++)
+      g += 2.0 * front_end.noise_rho[lag] * replica_corr(real'(lag) * chips_per_sample);
+    return g;
+  endfunction
+
+  // MON3 from the front end, the modulation and the code rate
+  function void set_nbw();
+    int unsigned w;
+    real g;
+    g = noise_bandwidth();
+    nbw = g * 4096.0 >= 65535.0 ? 65535 : int'(g * 4096.0);
+    // Write the word only where the package's word count has it
+    w = W_MON3;
+    if (w < CFG_WORDS_ALL) cfg[w] = {16'd0, 16'(nbw)};
+    $display("channel %0d: NBW %0d (g %0.4f) for %s at %0.3f Mcps, %s", channel, nbw, g, signal_name,
+             chips_per_sample * SAMPLE_RATE / 1.0e6, front_end.filter_str());
   endfunction
 
   // Monitor window: ENERGY_THR 0.5, WD_THR 0.75, WD_LIMIT 3, SLIP_THR 0.2 cycle;
@@ -269,6 +313,7 @@ class spt_chan extends spt_truth;
       slope_track = slope;
     end
     set_integ(integ_epochs, wide, track);
+    set_nbw();
   endfunction
 
   // Integration length in epochs, with coefficients scaled to it
@@ -301,6 +346,7 @@ class spt_chan extends spt_truth;
     set_boc_monitor();
     set_gains(CH_COEF_TRACK / 4, track, slope_track);
     set_gains(CH_COEF_WIDE / 4, wide, slope_wide);
+    set_nbw();
   endfunction
 
   virtual function bit boc();

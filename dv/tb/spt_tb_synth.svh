@@ -19,6 +19,11 @@ localparam real FILTER_DEFAULT = 4.0e6;
 // Noise after the filter, in level units
 localparam real NOISE_SIGMA_OUT = 3.5;
 
+// Noise-bandwidth factor: lags of the filtered noise in samples, and the
+// Hermite terms of the quantizer's output correlation
+localparam int NOISE_LAGS = 2 * FIR_HALF / OVERSAMPLE;
+localparam int QUANT_TERMS = 4000;
+
 // Deterministic random source, the same in every simulator
 class spt_rng;
   longint unsigned state;
@@ -75,6 +80,10 @@ class spt_sig;
   real         carrier_freq;
   real         doppler;
   real         doppler_rate;
+  // Step in the Doppler rate: doppler_rate_after from step_time (seconds) on
+  bit          rate_step_on;
+  real         rate_step_time;
+  real         doppler_rate_after;
   real         code_phase0;
   real         carrier_phase0;
   real         amplitude;
@@ -93,18 +102,28 @@ class spt_sig;
   function real code_phase(real n);
     real t;
     t = n / SAMPLE_RATE;
-    return code_phase0 + chip_rate * (t + (doppler * t + 0.5 * doppler_rate * t * t) / carrier_freq);
+    return code_phase0 + chip_rate * (t + doppler_cycles(t) / carrier_freq);
   endfunction
 
   // True carrier phase at sample n, cycles
   function real carrier_phase(real n);
-    real t;
-    t = n / SAMPLE_RATE;
-    return carrier_phase0 + doppler * t + 0.5 * doppler_rate * t * t;
+    return carrier_phase0 + doppler_cycles(n / SAMPLE_RATE);
+  endfunction
+
+  // Carrier cycles of the Doppler from time 0 to t
+  function real doppler_cycles(real t);
+    real after;
+    if (!rate_step_on || t <= rate_step_time) return doppler * t + 0.5 * doppler_rate * t * t;
+    after = t - rate_step_time;
+    return doppler * rate_step_time + 0.5 * doppler_rate * rate_step_time * rate_step_time +
+           (doppler + doppler_rate * rate_step_time) * after + 0.5 * doppler_rate_after * after * after;
   endfunction
 
   function real doppler_at(real n);
-    return doppler + doppler_rate * n / SAMPLE_RATE;
+    real t;
+    t = n / SAMPLE_RATE;
+    if (!rate_step_on || t <= rate_step_time) return doppler + doppler_rate * t;
+    return doppler + doppler_rate * rate_step_time + doppler_rate_after * (t - rate_step_time);
   endfunction
 
   // Data bit of bit index k
@@ -196,10 +215,15 @@ class spt_synth;
   longint next_n;
   longint seed;
   int     clips;
+  // Normalized autocorrelation of the quantized noise, lags 0 to NOISE_LAGS
+  real    noise_rho[NOISE_LAGS + 1];
+  real    quant_power;
+  real    quant_terms[QUANT_TERMS];
 
   function new(longint seed);
     this.seed = seed;
     rng = new(seed);
+    quantizer_terms();
     set_filter(FILTER_DEFAULT);
     restart();
   endfunction
@@ -213,6 +237,7 @@ class spt_synth;
       foreach (taps[k]) taps[k] = k == FIR_HALF ? 1.0 : 0.0;
       noise_sigma = NOISE_SIGMA_OUT;
       noise_rate = SAMPLE_RATE;
+      noise_correlation();
       return;
     end
 
@@ -235,6 +260,82 @@ class spt_synth;
     end
     noise_sigma = NOISE_SIGMA_OUT / $sqrt(sq);
     noise_rate = RAW_RATE;
+    noise_correlation();
+  endfunction
+
+  // Output correlation of the quantizer for Gaussian inputs of correlation rho:
+  // E[Q(x1) Q(x2)] = sum over n of b_n rho^n (Mehler's expansion). With
+  // thresholds t_i (in sigma), each a step of 2 levels, Stein's lemma gives
+  // b_n = (sum over i of 2 h_(n-1)(t_i) phi(t_i))^2 / n, where h_m is the
+  // Hermite polynomial He_m scaled by 1 / sqrt(m!).
+  function void quantizer_terms();
+    real t[15], h_prev[15], h[15], phi[15];
+    real sum;
+    foreach (t[i]) begin
+      t[i] = 2.0 * real'(i - 7) / NOISE_SIGMA_OUT;
+      phi[i] = $exp(-0.5 * t[i] * t[i]) / $sqrt(TWO_PI);
+      h_prev[i] = 0.0;
+      h[i] = 1.0;
+    end
+    for (int n = 1; n <= QUANT_TERMS; n++) begin
+      sum = 0.0;
+      foreach (t[i]) sum += 2.0 * h[i] * phi[i];
+      quant_terms[n - 1] = sum * sum / real'(n);
+      foreach (t[i]) begin
+        real h_next;
+        h_next = (t[i] * h[i] - $sqrt(real'(n - 1)) * h_prev[i]) / $sqrt(real'(n));
+        h_prev[i] = h[i];
+        h[i] = h_next;
+      end
+    end
+
+    // Output power from the cell probabilities, by Simpson's rule on each cell
+    quant_power = 0.0;
+    for (int v = 0; v < 8; v++) begin
+      real lo, hi, step, p;
+      int level;
+      level = 2 * v + 1;
+      lo = 2.0 * real'(v) / NOISE_SIGMA_OUT;
+      hi = v == 7 ? 12.0 : 2.0 * real'(v + 1) / NOISE_SIGMA_OUT;
+      step = (hi - lo) / 256.0;
+      p = 0.0;
+      for (int j = 0; j <= 256; j++) begin
+        real z, w;
+        z = lo + step * real'(j);
+        w = (j == 0 || j == 256) ? 1.0 : (j % 2 == 1 ? 4.0 : 2.0);
+        p += w * $exp(-0.5 * z * z);
+      end
+      p = p * step / 3.0 / $sqrt(TWO_PI);
+      quant_power += 2.0 * real'(level * level) * p;
+    end
+  endfunction
+
+  // Correlation of the quantizer's output at input correlation rho, normalized
+  function real quantized_corr(real rho);
+    real sum, power;
+    sum = 0.0;
+    power = rho;
+    for (int n = 0; n < QUANT_TERMS; n++) begin
+      sum += quant_terms[n] * power;
+      power *= rho;
+      if (power < 1.0e-30 && power > -1.0e-30) break;
+    end
+    return sum / quant_power;
+  endfunction
+
+  // Noise correlation at the block: the taps at the raw rate, taken every
+  // OVERSAMPLE raw samples, then through the quantizer
+  function void noise_correlation();
+    real zero;
+    zero = 0.0;
+    foreach (taps[k]) zero += taps[k] * taps[k];
+    noise_rho[0] = 1.0;
+    for (int lag = 1; lag <= NOISE_LAGS; lag++) begin
+      real r;
+      r = 0.0;
+      for (int k = 0; k + OVERSAMPLE * lag < FIR_TAPS; k++) r += taps[k] * taps[k + OVERSAMPLE * lag];
+      noise_rho[lag] = quantized_corr(r / zero);
+    end
   endfunction
 
   function string filter_str();
