@@ -22,7 +22,7 @@
 #define SPT_SEC_BASE_WORD   320u
 #define SPT_SEC_WORDS       64u
 #define SPT_CFG_WORDS       23u
-#define SPT_CFG_WORDS_ALL   26u
+#define SPT_CFG_WORDS_ALL   27u
 
 #define SPT_CHAN_ADDR(chan, offset) \
   (SPT_CHAN_BASE + SPT_CHAN_STRIDE * (unsigned)(chan) + (unsigned)(offset))
@@ -268,8 +268,8 @@
 #define SPT_CH_STATUS_SESSION_MASK   0x00FF0000u
 #define SPT_CH_STATUS_SESSION_SHIFT  16u
 
-/* Channel monitor window, offsets inside a channel's monitor window. The three
- * words are configuration words 23 to 25 of a COMMIT, undefined after reset
+/* Channel monitor window, offsets inside a channel's monitor window. The four
+ * words are configuration words 23 to 26 of a COMMIT, undefined after reset
  * like the others. Other offsets return SLVERR. */
 #define SPT_MON_MON2                 0x00u
 #define SPT_MON_MON2_ACCESS          SPT_ACCESS_RW
@@ -303,6 +303,12 @@
 #define SPT_MON_REC1_RAMP_HOLD_MASK  0x00FF0000u
 #define SPT_MON_REC1_RAMP_HOLD_SHIFT 16u
 
+#define SPT_MON_MON3                 0x0Cu
+#define SPT_MON_MON3_ACCESS          SPT_ACCESS_RW
+#define SPT_MON_MON3_NBW_MASK        0x0000FFFFu
+#define SPT_MON_MON3_NBW_SHIFT       0u
+#define SPT_NBW_ONE                  0x1000u
+
 /* Causes in STATUS and REFUSAL */
 #define SPT_CAUSE_NONE               0u
 #define SPT_CAUSE_HOST_STOP          1u
@@ -313,8 +319,8 @@
 #define SPT_CAUSE_CONFIG             6u
 #define SPT_CAUSE_BUSY               7u
 
-/* Measurement record, five 64-bit beats */
-#define SPT_REC_BEATS                5u
+/* Measurement record, six 64-bit beats */
+#define SPT_REC_BEATS                6u
 #define SPT_REC_TYPE_MEAS            1u
 #define SPT_REC_FLAG_CODE_LOCK       0x0001u
 #define SPT_REC_FLAG_CARRIER_LOCK    0x0002u

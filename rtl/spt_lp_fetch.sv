@@ -51,6 +51,7 @@ module spt_lp_fetch
   localparam int unsigned WORD_MON2 = CFG_WORDS + MON_MON2 / 4;
   localparam int unsigned WORD_REC0 = CFG_WORDS + MON_REC0 / 4;
   localparam int unsigned WORD_REC1 = CFG_WORDS + MON_REC1 / 4;
+  localparam int unsigned WORD_MON3 = CFG_WORDS + MON_MON3 / 4;
   localparam int unsigned BANKS = 2 * NUM_CHANNELS;
   localparam int unsigned BANK_W = $clog2(BANKS);
 
@@ -86,8 +87,8 @@ module spt_lp_fetch
       mode_wr_q  <= 1'b0;
       kappa_wr_q <= 1'b0;
     end else begin
-      base_wr_q  <= cfg_valid
-                 && (word inside {WORD_MODE, WORD_NOMINAL, WORD_AID, WORD_MON0, WORD_MON1});
+      base_wr_q  <= cfg_valid && (word inside {WORD_MODE, WORD_NOMINAL, WORD_AID, WORD_MON0,
+                                               WORD_MON1, WORD_MON3});
       track_wr_q <= cfg_valid && (word >= WORD_TRACK) && (word < WORD_TRACK + NUM_COEF);
       wide_wr_q <= cfg_valid && (word >= WORD_WIDE) && (word < WORD_WIDE + NUM_COEF);
       ext_wr_q <= cfg_valid && (word inside {WORD_KAPPA, WORD_MON2, WORD_REC0, WORD_REC1});
@@ -105,6 +106,7 @@ module spt_lp_fetch
       WORD_AID:     base_index_q <= BASE_AID;
       WORD_MON0:    base_index_q <= BASE_MON0;
       WORD_MON1:    base_index_q <= BASE_MON1;
+      WORD_MON3:    base_index_q <= BASE_MON3;
       default:      base_index_q <= BASE_MODE;
     endcase
     if (word >= WORD_WIDE) begin

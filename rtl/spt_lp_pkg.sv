@@ -4,13 +4,14 @@ package spt_lp_pkg;
   import spt_pkg::*;
 
   // LP-side configuration words, in the order of the base RAM
-  localparam int unsigned BASE_WORDS = 5;
+  localparam int unsigned BASE_WORDS = 6;
   localparam int unsigned BASE_INDEX_W = $clog2(BASE_WORDS);
   localparam logic [BASE_INDEX_W-1:0] BASE_MODE = 3'd0;
   localparam logic [BASE_INDEX_W-1:0] BASE_NOMINAL = 3'd1;
   localparam logic [BASE_INDEX_W-1:0] BASE_AID = 3'd2;
   localparam logic [BASE_INDEX_W-1:0] BASE_MON0 = 3'd3;
   localparam logic [BASE_INDEX_W-1:0] BASE_MON1 = 3'd4;
+  localparam logic [BASE_INDEX_W-1:0] BASE_MON3 = 3'd5;
   localparam int unsigned COEF_INDEX_W = $clog2(NUM_COEF);
   localparam int unsigned COEF_W = $bits(coef_t);
   localparam int unsigned MODE_BOC_BIT = 0;
@@ -55,6 +56,7 @@ package spt_lp_pkg;
     logic [7:0]             lock_off;
     logic [15:0]            pli_thr;
     logic [7:0]             slip_thr;
+    logic [NBW_W-1:0]       nbw;
     boc_cfg_t               boc_cfg;
   } lp_cfg_t;
 
@@ -79,7 +81,10 @@ package spt_lp_pkg;
   localparam int unsigned ENERGY_W = 2 * MAG_W + 1;
   localparam int unsigned ENERGY_SUM_W = 72;
   localparam int unsigned STEP_W = 34;
-  localparam int unsigned NOISE_FLOOR_W = NSAMP_W + POWER_W + 7 - NOISE_SHIFT;
+  localparam int unsigned NOISE_GAIN_W = $clog2(NOISE_GAIN);
+  localparam int unsigned NOISE_PRODUCT_W = NSAMP_W + NBW_W + POWER_W + NOISE_GAIN_W;
+  localparam int unsigned NOISE_FLOOR_SHIFT = NOISE_SHIFT + NBW_FRAC_W;
+  localparam int unsigned NOISE_FLOOR_W = NOISE_PRODUCT_W - NOISE_FLOOR_SHIFT;
   localparam logic signed [STEP_W-1:0] FIRST_OFFSET = -34'sd6442450944;
 
   // Record fields kept from acceptance to retirement
@@ -131,17 +136,18 @@ package spt_lp_pkg;
           next.pilot = data[MODE_PILOT_BIT];
         end
         BASE_NOMINAL: next.code_nominal = data;
-        BASE_AID: next.aid_scale = data[AID_SCALE_W-1:0];
+        BASE_AID:     next.aid_scale = data[AID_SCALE_W-1:0];
         BASE_MON0: begin
           next.sig_thr   = data[7:0];
           next.avg_shift = data[11:8];
           next.lock_on   = data[23:16];
           next.lock_off  = data[31:24];
         end
-        default: begin
+        BASE_MON1: begin
           next.pli_thr        = data[15:0];
           next.boc_cfg.window = data[23:16];
         end
+        default:      next.nbw = data[NBW_W-1:0];
       endcase
     end
     return next;

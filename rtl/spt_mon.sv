@@ -17,6 +17,7 @@ module spt_mon
   localparam int unsigned DIFF_W = POWER_SQ_W + 1;
   localparam int unsigned FLOOR_W = NOISE_FLOOR_W;
   localparam int unsigned THR_W = FLOOR_W + 8;
+  localparam int unsigned THR_HIGH_W = FLOOR_W - 32 + 8;
   localparam int unsigned PLI_W = 24;
   localparam int unsigned LOG_W = 14;
   localparam int unsigned Q_W = 16;
@@ -150,7 +151,7 @@ module spt_mon
   // Presence, C/N0
   logic        [            23:0] thr_low_9;
   logic        [            23:0] thr_mid_9;
-  logic        [            15:0] thr_high_9;
+  logic        [  THR_HIGH_W-1:0] thr_high_9;
   logic                           floor_zero_9;
   logic                           floor_zero_10;
   logic        [       LOG_W-1:0] log_floor_q          [          9:11];
@@ -264,6 +265,7 @@ module spt_mon
       .clk      (clk),
       .nsamp    (mon.req_nsamp),
       .power_ref(mon.req_power_ref),
+      .nbw      (mon.req_nbw),
       .floor_8  (floor_8)
   );
 

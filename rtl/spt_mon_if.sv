@@ -24,6 +24,7 @@ interface spt_mon_if
   logic signed [  ANGLE_W-1:0] req_phase_error;
   logic        [  NSAMP_W-1:0] req_nsamp;
   logic        [  POWER_W-1:0] req_power_ref;
+  logic        [    NBW_W-1:0] req_nbw;
   logic                        req_sat;
   logic        [          7:0] req_sig_thr;
   logic        [          3:0] req_avg_shift;
@@ -67,6 +68,7 @@ interface spt_mon_if
       output req_phase_error,
       output req_nsamp,
       output req_power_ref,
+      output req_nbw,
       output req_sat,
       output req_sig_thr,
       output req_avg_shift,
@@ -107,6 +109,7 @@ interface spt_mon_if
       input req_phase_error,
       input req_nsamp,
       input req_power_ref,
+      input req_nbw,
       input req_sat,
       input req_sig_thr,
       input req_avg_shift,

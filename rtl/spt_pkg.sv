@@ -275,13 +275,14 @@ package spt_pkg;
   localparam int unsigned CH_COMMAND       = 'h7C;
   localparam int unsigned CFG_WORDS        = 23;
 
-  // Channel monitor window, configuration words 23 to 25 of the loop processor
+  // Channel monitor window, configuration words 23 to 26 of the loop processor
   localparam int unsigned MON_WINDOW_BASE  = 'h08000;
   localparam int unsigned MON_WINDOW_SIZE  = 'h20;
   localparam int unsigned MON_MON2         = 'h00;
   localparam int unsigned MON_REC0         = 'h04;
   localparam int unsigned MON_REC1         = 'h08;
-  localparam int unsigned CFG_WORDS_ALL    = 26;
+  localparam int unsigned MON_MON3         = 'h0C;
+  localparam int unsigned CFG_WORDS_ALL    = 27;
   localparam int unsigned CFG_WORD_W       = 5;
 
   // Loop coefficient order inside a set
@@ -314,5 +315,9 @@ package spt_pkg;
   // Noise gain of one accumulator, mean of cos^2 + sin^2 times the CORDIC gain squared
   localparam int unsigned NOISE_GAIN = 114;
   localparam int unsigned NOISE_SHIFT = 17;
+
+  // Noise-bandwidth factor MON3.NBW, Q4.12
+  localparam int unsigned NBW_W = 16;
+  localparam int unsigned NBW_FRAC_W = 12;
 
 endpackage

@@ -330,7 +330,7 @@ module spt_reg_cmd
 
   // Check the recovery step against the pull-in kappa and the sweep against three chips.
   // COUNT 0 is refused, because (COUNT - 1) * STEP is then negative. The recovery word is read
-  // second to last, so this pipeline has one cycle to spare.
+  // third to last, so this pipeline has two cycles to spare.
   always_ff @(posedge clk) begin
     pull_span_q  <= mode_m_q * rec_step_q;
     sweep_top_q  <= SWEEP_TOP_W'((SWEEP_W'(rec_count_q - 1'b1) * rec_step_q) >> STEP_SHIFT);

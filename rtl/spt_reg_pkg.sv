@@ -15,7 +15,7 @@ package spt_reg_pkg;
   localparam int unsigned CODE_WINDOW_WORDS = CODE_WORDS + SEC_WORDS;
   localparam int unsigned GLB_INDEX_W = 10;
 
-  // Monitor window, four RAM words a channel of which the first three are mapped
+  // Monitor window, four mapped RAM words a channel
   localparam int unsigned MON_STRIDE_W = $clog2(MON_WINDOW_SIZE);
   localparam int unsigned MON_SPAN_W = CHANNEL_W + MON_STRIDE_W;
   localparam int unsigned MON_INDEX_W = MON_STRIDE_W - 2;
