@@ -427,6 +427,13 @@ package spt_lp_tb_pkg;
     meas_rec_t    seen_rec[MAX_CHANNELS][$];
     bit           keep_seen;
     bit           follow_updates;
+
+    // Channels whose outputs are kept but not compared with the model, and when their
+    // markers were taken and their session events driven
+    bit           unchecked[MAX_CHANNELS];
+    longint       marker_taken_at[string];
+    meas_rec_t    unchecked_rec[string];
+    longint       session_at[MAX_CHANNELS][$];
     bit           stop_on_failure;
     int           trace_channel;
     bit           verbose;
@@ -461,6 +468,7 @@ package spt_lp_tb_pkg;
       model.session_clears_saturation = !$test$plusargs("session_keeps_saturation");
       for (int c = 0; c < MAX_CHANNELS; c++) begin
         chan[c] = new(c);
+        unchecked[c] = 1'b0;
         pending_sess[c] = 0;
         last_dump_accept[c] = -1000000;
         for (int b = 0; b < 2; b++) begin
@@ -532,6 +540,10 @@ package spt_lp_tb_pkg;
       meas_rec_t mrec;
       while (model.released.size() != 0) begin
         mrec = model.released.pop_front();
+        if (unchecked[mrec.channel]) begin
+          unchecked_rec[$sformatf("%0d:%h", mrec.channel, mrec.sample)] = mrec;
+          continue;
+        end
         exp_rec[mrec.channel].push_back(mrec);
         exp_rec_at[mrec.channel].push_back(cycle);
       end
@@ -593,6 +605,11 @@ package spt_lp_tb_pkg;
       hold_until[channel][0] = cycle + hold_cycles;
       hold_until[channel][1] = cycle + hold_cycles;
       model.session(channel, tag, running, gen);
+      session_at[channel].push_back(cycle);
+      if (verbose)
+        $display("[%0d] session event of channel %0d: tag %0d running %0b gen %0d, %0d cycles after its last record",
+                 cycle, channel, tag, running, gen, cycle - (last_accept[channel][0] > last_accept[channel][1]
+                 ? last_accept[channel][0] : last_accept[channel][1]));
       take_released();
       return 1'b1;
     endfunction
@@ -635,6 +652,7 @@ package spt_lp_tb_pkg;
       last_accept_any = cycle;
       last_accept[c][rec.gen[0]] = cycle;
       if (rec.kind == REC_DUMP) last_dump_accept[c] = cycle;
+      else marker_taken_at[$sformatf("%0d:%h", c, rec.sample)] = cycle;
       model.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
       if (c == trace_channel && has_upd)
         $display("[%0d] channel %0d sample %h: %s", cycle, c, rec.sample, model.trace_string());
@@ -650,6 +668,12 @@ package spt_lp_tb_pkg;
           $display("[%0d] dropped %s of channel %0d session %0d (current %0d, running %0b)", cycle,
                    rec.kind == REC_DUMP ? "dump" : "marker", c, rec.session, model.chan[c].tag,
                    model.chan[c].running);
+      end
+      if (unchecked[c]) begin
+        if (has_rec) unchecked_rec[$sformatf("%0d:%h", c, mrec.sample)] = mrec;
+        has_upd = 1'b0;
+        has_stat = 1'b0;
+        has_rec = 1'b0;
       end
       if (has_upd) begin
         exp_upd[c].push_back(upd);
@@ -700,6 +724,7 @@ package spt_lp_tb_pkg;
       nco_upd_t want;
       c = engine * CHANNELS_PER_ENGINE + int'(upd.slot);
       if (keep_seen) seen_upd[c].push_back(upd);
+      if (unchecked[c]) return;
       if (exp_upd[c].size() == 0) begin
         error($sformatf("unexpected update on engine %0d slot %0d: session %0d apply %0d rate %h crate %0d",
                         engine, upd.slot, upd.session, upd.apply_block, upd.code_rate, upd.carrier_rate));
@@ -721,6 +746,7 @@ package spt_lp_tb_pkg;
       lp_status_t want;
       c = int'(stat.channel);
       if (keep_seen) seen_stat[c].push_back(stat);
+      if (unchecked[c]) return;
       if (exp_stat[c].size() == 0) begin
         error($sformatf("unexpected status of channel %0d: session %0d gen %0d cn0 %0d", c,
                         stat.session, stat.gen, stat.cn0));
@@ -744,6 +770,10 @@ package spt_lp_tb_pkg;
       meas_rec_t want;
       c = int'(mrec.channel);
       if (keep_seen) seen_rec[c].push_back(mrec);
+      if (verbose)
+        $display("[%0d] record out of channel %0d session %0d sample %h cn0 %0d flags %h", cycle, c,
+                 mrec.session, mrec.sample, mrec.cn0, mrec.flags);
+      if (unchecked[c]) return;
       if (exp_rec[c].size() == 0) begin
         error($sformatf("unexpected record of channel %0d: session %0d sample %h", c, mrec.session,
                         mrec.sample));

@@ -788,6 +788,7 @@ module tb_lp #(
   `include "tb_lp_boc_tests.svh"
   `include "tb_lp_lock_tests.svh"
   `include "tb_lp_pullin.svh"
+  `include "tb_lp_release_tests.svh"
 
   // Test selection
   initial begin
@@ -811,6 +812,7 @@ module tb_lp #(
       "lp_boc_side_peak": test_boc_side_peak();
       "lp_boc_recovery_fail": test_boc_recovery_fail();
       "lp_boc_release": test_boc_release();
+      "lp_boc_release_overwrite": test_boc_release_overwrite();
       "lp_boc_burst": test_boc_burst();
       "lp_boc_random": test_boc_random();
       "lp_cycle_slip": test_cycle_slip();
