@@ -117,6 +117,7 @@ module spt_mon
   logic                           side_trip_13;
   logic                           clean_13;
   logic                           reported_13;
+  logic                           rec_recovering_2;
   logic                           rec_recovering_13;
   logic                           rec_hold_15;
   logic signed [      STEP_W-1:0] rec_step_15;
@@ -549,6 +550,7 @@ module spt_mon
       .req_energy_thr  (mon.req_boc_cfg.energy_thr),
       .req_wd_thr      (mon.req_boc_cfg.wd_thr),
       .req_wd_limit    (mon.req_boc_cfg.wd_limit),
+      .recovering_2    (rec_recovering_2),
       .power_avg_8     (pp_8),
       .energy_5        (energy_5),
       .energy_clean_13 (energy_clean_13),
@@ -574,6 +576,7 @@ module spt_mon
       .reported_13    (reported_13),
       .energy_trip_13 (energy_trip_13),
       .side_trip_13   (side_trip_13),
+      .recovering_2   (rec_recovering_2),
       .recovering_13  (rec_recovering_13),
       .reseed_4       (reseed_4),
       .hold_15        (rec_hold_15),

@@ -25,6 +25,9 @@ module spt_mon_pcf
     input logic [          7:0] req_wd_thr,
     input logic [          7:0] req_wd_limit,
 
+    // Recovery running before the dump, which holds the watchdog at zero
+    input logic recovering_2,
+
     // Prompt power average of the same dump, in stage 8
     input logic [2*MAG_W-1:0] power_avg_8,
 
@@ -77,6 +80,8 @@ module spt_mon_pcf
   logic        [         MAG_W-1:0] side_q          [    1:2];
   logic        [    SIDE_THR_W-1:0] side_thr_2;
   logic                             side_high_3;
+  logic                             side_clear_3;
+  logic                             side_hold_3;
   logic                             side_high_4;
   logic        [       COUNT_W-1:0] side_count_4;
   logic        [       COUNT_W-1:0] side_next;
@@ -160,7 +165,13 @@ module spt_mon_pcf
       side_thr_low_1[HALF_MAG_W-1:0]
     };
     side_high_3 <= VEVL_ENABLE && ((SIDE_THR_W'(side_q[2]) << 4) > side_thr_2);
-    side_high_4 <= side_high_3;
+    side_high_4 <= side_high_3 && !side_hold_3;
+  end
+
+  // Start from zero on the first dump of a session and hold at zero through a recovery
+  always_ff @(posedge clk) begin
+    side_clear_3 <= first_q[2] || recovering_2;
+    side_hold_3  <= recovering_2;
   end
 
   // Count side-high dumps up, others down to zero
@@ -214,7 +225,7 @@ module spt_mon_pcf
   // Take the state, or zeros on the first dump of a session
   always_ff @(posedge clk) begin
     old_q[4]     <= first_q[3] ? '0 : ram_rdata;
-    side_count_4 <= first_q[3] ? '0 : ram_rdata.side_count;
+    side_count_4 <= side_clear_3 ? '0 : ram_rdata.side_count;
     for (int s = 5; s <= 12; s++) begin
       old_q[s] <= old_q[s-1];
     end

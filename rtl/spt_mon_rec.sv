@@ -25,7 +25,8 @@ module spt_mon_rec
     input logic                energy_trip_13,
     input logic                side_trip_13,
 
-    // Recovery running before the dump
+    // Recovery running before the dump, early for the watchdog and late for reported lock
+    output logic recovering_2,
     output logic recovering_13,
 
     // Reseed of the prompt average at the first dwell dump
@@ -230,6 +231,12 @@ module spt_mon_rec
   end
 
   assign recovering_13 = recovering_q[13];
+
+  // The flag of the channel's previous dump stands long before this dump, because dumps of one
+  // channel are two blocks apart
+  always_ff @(posedge clk) begin
+    recovering_2 <= boc_q[1] && !first_q[1] && active_q[channel_q[1]];
+  end
 
   // Prepare counts, moves and the ramp
   always_ff @(posedge clk) begin
