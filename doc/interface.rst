@@ -292,7 +292,12 @@ The loop processor takes dumps and markers from the engines, one engine at a
 time in round-robin order, so each channel's records stay in order. It accepts
 a record every 16 cycles or better and never waits on its outputs. A record
 whose session is not the channel's current session, or whose channel is idle,
-is dropped without any output.
+is dropped without any output. A record is judged against the session that
+the loop processor holds for its channel while the record is in the
+pipeline, so a session event that reaches the loop processor within 400
+cycles after the record's transfer on ``dump_bus`` may or may not drop it.
+Which of the two happens is free. A record transferred earlier is judged
+against the old session and one transferred later against the new one.
 
 For each dump of a BPSK-R channel it performs the steps below with the
 configuration of the dump's generation, and then emits one NCO update and one
@@ -942,6 +947,8 @@ Requests that meet
      - The old records are dropped. The old session runs until the start block.
    * - STOP and an update in flight
      - The update is dropped, in the loop processor or at the next context load.
+   * - A session event and a record of the channel inside the loop processor
+     - Free within 400 cycles of the record's transfer on ``dump_bus``: the record gives its output or is dropped whole (see `Loop processor`_).
    * - MEAS_CONTROL write and a block hand-over in the same cycle
      - The engines take the measurement sample that was current before the write.
    * - Measurement marker and a dump of the same channel at the same sample
