@@ -225,6 +225,15 @@ class spt_chan extends spt_truth;
     return g;
   endfunction
 
+  // Prompt power lost in the front-end filter against an unfiltered replica, dB
+  function real filter_loss_db();
+    real peak;
+    peak = 0.0;
+    foreach (front_end.taps[k])
+      peak += front_end.taps[k] * replica_corr(real'(k - FIR_HALF) * chips_per_sample / real'(OVERSAMPLE));
+    return -20.0 * $log10(peak);
+  endfunction
+
   // MON3 from the front end, the modulation and the code rate
   function void set_nbw();
     int unsigned w;
@@ -388,6 +397,21 @@ class spt_chan extends spt_truth;
     cfg[W_REC1] = {8'd0, 8'd4, 8'd10, 8'(wait_dumps)};
   endfunction
 
+  // Monitor settings the specification recommends for 1 ms integrations
+  function void set_recommended_monitor();
+    int unsigned pull, rec_step, count;
+    cfg[CH_MON0 / 4] = {8'd8, 8'd4, 4'd0, 4'd3, 8'd40};
+    cfg[CH_MON1 / 4] = {8'd0, 8'd1, 16'd5243};
+    cfg[W_MON2] = {8'd51, 8'd4, 8'd16, 8'(boc_m == 2 ? 6 : (boc_m == 4 ? 1 : 0))};
+
+    // Widest sweep step under the half-width at the pull-in kappa, fewest offsets over 3 chips
+    pull = cfg[CH_KAPPA / 4][7:0];
+    rec_step = boc_m == 0 ? 12288 : (65536 * (256 - pull) - 1) / (boc_m * (512 - pull));
+    if (rec_step > 12288) rec_step = 12288;
+    count = (3 * 65536 + rec_step - 1) / rec_step + 1;
+    cfg[W_REC0] = {4'd3, 4'd4, 8'(count), 16'(rec_step)};
+    cfg[W_REC1] = {8'd0, 8'd10, 8'd20, 8'd30};
+  endfunction
 
   // Code phase of the truth that puts an integration boundary half a sample
   // before sample e, so that a handover from the truth dumps first at e

@@ -16,5 +16,6 @@ package spt_tb_pkg;
   `include "spt_tb_tests_timing.svh"
   `include "spt_tb_tests_host.svh"
   `include "spt_tb_tests_boc.svh"
+  `include "spt_tb_tests_fe.svh"
   `include "spt_tb_tests.svh"
 endpackage

@@ -24,6 +24,11 @@ localparam real NOISE_SIGMA_OUT = 3.5;
 localparam int NOISE_LAGS = 2 * FIR_HALF / OVERSAMPLE;
 localparam int QUANT_TERMS = 4000;
 
+// MBOC spreading of a synthesized signal
+localparam int MBOC_NONE = 0;
+localparam int MBOC_CBOC = 1;
+localparam int MBOC_TMBOC = 2;
+
 // Deterministic random source, the same in every simulator
 class spt_rng;
   longint unsigned state;
@@ -96,6 +101,11 @@ class spt_sig;
   real         mp_phase;
   // Sub-chips of a sine-BOC chip (M = 2m/n), 0 for BPSK-R
   int          boc_m;
+  // MBOC spreading in place of boc_m: MBOC_CBOC or MBOC_TMBOC
+  int          mboc;
+  // Carrier phase step of carrier_step cycles from sample carrier_step_at on
+  real         carrier_step;
+  real         carrier_step_at;
 
   // Code rate in chips per sample at sample n, code Doppler from the carrier
   // True code phase at sample n (fractional between samples), unwrapped chips
@@ -107,6 +117,8 @@ class spt_sig;
 
   // True carrier phase at sample n, cycles
   function real carrier_phase(real n);
+    if (carrier_step != 0.0 && n >= carrier_step_at)
+      return carrier_phase0 + carrier_step + doppler_cycles(n / SAMPLE_RATE);
     return carrier_phase0 + doppler_cycles(n / SAMPLE_RATE);
   endfunction
 
@@ -155,6 +167,32 @@ class spt_sig;
     return u % 2 == 0 ? 1 : -1;
   endfunction
 
+  // Sine-phased BOC(m,1) subcarrier of 2m sub-chips at code phase p
+  function int boc_sub(real p, int sub);
+    longint u;
+    u = longint'($floor(wrap_unit(p) * real'(sub)));
+    return u % 2 == 0 ? 1 : -1;
+  endfunction
+
+  // MBOC chip shape at code phase p. CBOC (Galileo E1) weights BOC(1,1) by
+  // sqrt(10/11) and BOC(6,1) by sqrt(1/11), added on the data component and
+  // subtracted on the pilot. TMBOC puts BOC(6,1) on chips 0, 4, 6 and 29 of
+  // every 33 of the code (the GPS L1C pilot pattern) and BOC(1,1) elsewhere.
+  function real mboc_shape(real p);
+    longint chip;
+    if (mboc == MBOC_CBOC)
+      return $sqrt(10.0 / 11.0) * real'(boc_sub(p, 2)) + (data_on ? 1.0 : -1.0) * $sqrt(1.0 / 11.0) *
+             real'(boc_sub(p, 12));
+    chip = floor_mod(longint'($floor(p)), code_len) % 33;
+    return real'(boc_sub(p, chip == 0 || chip == 4 || chip == 6 || chip == 29 ? 12 : 2));
+  endfunction
+
+  // Signal value of the spreading at code phase p, before the carrier
+  function real shape_at(real p);
+    if (mboc != MBOC_NONE) return real'(level_at(p)) * mboc_shape(p);
+    return real'(symbol_at(p));
+  endfunction
+
   // Chip level times subcarrier
   function int symbol_at(real p);
     return level_at(p) * subcarrier(p);
@@ -165,12 +203,12 @@ class spt_sig;
     real p, ph, a;
     p = code_phase(n);
     ph = TWO_PI * wrap_unit(carrier_phase(n));
-    a = amplitude * real'(symbol_at(p));
+    a = amplitude * shape_at(p);
     re = a * $cos(ph);
     im = a * $sin(ph);
     if (mp_on) begin
       real a2, ph2;
-      a2 = amplitude * mp_amp * real'(symbol_at(p - mp_delay));
+      a2 = amplitude * mp_amp * shape_at(p - mp_delay);
       ph2 = ph + mp_phase;
       re += a2 * $cos(ph2);
       im += a2 * $sin(ph2);

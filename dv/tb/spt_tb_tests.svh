@@ -26,6 +26,8 @@ function automatic spt_test make_test(string name, spt_env env);
   spt_test_jammer jammer;
   spt_test_parity_midint parity_midint;
   spt_test_epoch_edges_boc epoch_edges_boc;
+  spt_test_cn0 cn0;
+  spt_test_mboc mboc;
   int unsigned blocks;
   if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 0;
   case (name)
@@ -144,6 +146,30 @@ function automatic spt_test make_test(string name, spt_env env);
     "epoch_edges_boc": begin
       epoch_edges_boc = new(env, name);
       return epoch_edges_boc;
+    end
+    "cn0_bpsk_filtered": begin
+      cn0 = new(env, name, 4.0e6, 1'b0, blocks != 0 ? blocks : 4000);
+      return cn0;
+    end
+    "cn0_bpsk_unfiltered": begin
+      cn0 = new(env, name, 0.0, 1'b0, blocks != 0 ? blocks : 4000);
+      return cn0;
+    end
+    "cn0_boc_filtered": begin
+      cn0 = new(env, name, 4.0e6, 1'b1, blocks != 0 ? blocks : 4000);
+      return cn0;
+    end
+    "cn0_boc_unfiltered": begin
+      cn0 = new(env, name, 0.0, 1'b1, blocks != 0 ? blocks : 4000);
+      return cn0;
+    end
+    "mboc_cboc": begin
+      mboc = new(env, name, MBOC_CBOC, blocks != 0 ? blocks : 240);
+      return mboc;
+    end
+    "mboc_tmboc": begin
+      mboc = new(env, name, MBOC_TMBOC, blocks != 0 ? blocks : 240);
+      return mboc;
     end
     default: return null;
   endcase

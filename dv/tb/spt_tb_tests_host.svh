@@ -317,7 +317,7 @@ endclass
 class spt_test_mon_regs extends spt_test;
   function new(spt_env env, string name);
     super.new(env, name);
-    max_cycles = 80 * BLOCK_SAMPLES * CYCLES_PER_SAMPLE;
+    max_cycles = 130 * BLOCK_SAMPLES * CYCLES_PER_SAMPLE;
   endfunction
 
   task expect_commit(spt_chan ch, bit accept, string what);
@@ -350,6 +350,7 @@ class spt_test_mon_regs extends spt_test;
     spt_chan ch, boc;
     spt_chan_scn scn;
     int unsigned built;
+    longint step_at;
     reset_dut();
     built = env.num_engines * CHANNELS_PER_ENGINE;
 
@@ -357,7 +358,7 @@ class spt_test_mon_regs extends spt_test;
     note("window after reset");
     for (int c = 0; c < int'(built); c += 5) begin
       for (int off = 0; off < int'(MON_STRIDE); off += 4) env.rd(mon_addr(c, off), data);
-      for (int off = 12; off < int'(MON_STRIDE); off += 4) env.wr(mon_addr(c, off), 32'hFFFF_FFFF);
+      for (int off = 4 * MON_WORDS; off < int'(MON_STRIDE); off += 4) env.wr(mon_addr(c, off), 32'hFFFF_FFFF);
     end
     env.rd(20'(MON_BASE - 4), data);
     env.rd(20'(MON_BASE + NUM_CHANNELS * MON_STRIDE), data);
@@ -450,7 +451,24 @@ class spt_test_mon_regs extends spt_test;
     check(!data[1], "COMMIT_BUSY still set 12 blocks after the commit");
     env.wr_resp(mon_addr(ch.channel, MON_REC0), ch.cfg[W_REC0], 4'hF, resp);
     check(resp == RESP_OKAY, "REC0 write refused after the commit completed");
-    env.wait_blocks(10);
+
+    // Wait for carrier lock, which a slip needs before the dump that sees it
+    data = '0;
+    for (int k = 0; k < 40 && !data[1]; k++) begin
+      env.wait_late_window();
+      env.rd(chan_addr(ch.channel, CH_LOCK_STATUS), data);
+    end
+    check(data[1], $sformatf("channel %0d: no carrier lock within 40 blocks (LOCK_STATUS %08h)", ch.channel, data));
+
+    // Step the carrier phase by 0.1 cycle three blocks ahead. The loop takes back
+    // at most about 0.015 cycle of it before the second dump after the step, so that
+    // dump sees a phase error far above SLIP_THR whatever the noise.
+    step_at = longint'(env.model.sample_count / BLOCK_SAMPLES + 3) * BLOCK_SAMPLES + 200;
+    ch.sig.carrier_step_at = real'(step_at);
+    ch.sig.carrier_step = 0.1;
+    note($sformatf("channel %0d: carrier phase step of %0.2f cycle at sample %0d", ch.channel, ch.sig.carrier_step,
+                   step_at));
+    env.wait_blocks(16);
     env.drain();
     check(env.sb.seen_rec[ch.channel].size() >= 15, $sformatf("%0d records", env.sb.seen_rec[ch.channel].size()));
 
@@ -467,6 +485,40 @@ class spt_test_mon_regs extends spt_test;
       end
       note($sformatf("channel %0d: %0d of %0d records under SLIP_THR 1 flag a cycle slip", ch.channel, slips, newer));
       check(newer >= 5 && slips >= 1, "no cycle slip flagged under SLIP_THR 1");
+    end
+
+    // The records that cover the first two dumps after the step flag the slip
+    begin
+      longint after[$];
+      int covering[$];
+      bit locked, flagged;
+      for (int j = 0; j < env.sb.seen_recs[ch.channel].size(); j++) begin
+        dump_rec_t d;
+        d = env.sb.seen_recs[ch.channel][j];
+        if (d.kind == REC_DUMP && sample_of(d.sample) > step_at && after.size() < 2)
+          after.push_back(sample_of(d.sample));
+      end
+      check(after.size() == 2, $sformatf("channel %0d: %0d dumps after the phase step", ch.channel, after.size()));
+      locked = 1'b0;
+      flagged = 1'b0;
+      foreach (after[d]) begin
+        for (int j = 0; j < env.sb.seen_rec[ch.channel].size(); j++) begin
+          if (sample_of(env.sb.seen_rec[ch.channel][j].sample) > after[d]) begin
+            covering.push_back(j);
+            flagged |= env.sb.seen_rec[ch.channel][j].flags[FLAG_CYCLE_SLIP];
+            break;
+          end
+        end
+      end
+      for (int j = 0; j < env.sb.seen_rec[ch.channel].size(); j++)
+        if (sample_of(env.sb.seen_rec[ch.channel][j].sample) <= step_at)
+          locked = env.sb.seen_rec[ch.channel][j].flags[FLAG_CARRIER_LOCK];
+      note($sformatf("channel %0d: dumps after the step at %0d, covered by records %p (indexes), slip flagged %b, carrier lock before the step %b",
+                     ch.channel, after.size() > 0 ? after[0] : 0, covering, flagged, locked));
+      check(covering.size() == 2, $sformatf("channel %0d: no record after the dumps past the step", ch.channel));
+      check(locked, $sformatf("channel %0d: no carrier lock before the phase step", ch.channel));
+      check(flagged, $sformatf("channel %0d: phase step of 0.1 cycle at sample %0d not flagged as a cycle slip",
+                               ch.channel, step_at));
     end
   endtask
 endclass
