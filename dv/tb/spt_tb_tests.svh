@@ -26,6 +26,7 @@ function automatic spt_test make_test(string name, spt_env env);
   spt_test_jammer jammer;
   spt_test_parity_midint parity_midint;
   spt_test_epoch_edges_boc epoch_edges_boc;
+  spt_test_loop_dyn loop_dyn;
   spt_test_cn0 cn0;
   spt_test_mboc mboc;
   int unsigned blocks;
@@ -170,6 +171,27 @@ function automatic spt_test make_test(string name, spt_env env);
     "mboc_tmboc": begin
       mboc = new(env, name, MBOC_TMBOC, blocks != 0 ? blocks : 240);
       return mboc;
+    end
+    "loop_bpsk1", "loop_bpsk10", "loop_boc11", "loop_boc61", "loop_boc105": begin
+      loop_dyn = new(env, name);
+      loop_dyn.short_signal(name.substr(5, name.len() - 1));
+      loop_dyn.short_loops();
+      loop_dyn.run_blocks = blocks != 0 ? blocks : 900;
+      loop_dyn.max_cycles = longint'(loop_dyn.run_blocks + 60) * BLOCK_SAMPLES * CYCLES_PER_SAMPLE;
+      return loop_dyn;
+    end
+    "dyn_bpsk1", "dyn_bpsk10", "dyn_boc11", "dyn_bpsk1_scaled", "dyn_bpsk10_scaled", "dyn_boc11_scaled": begin
+      bit scaled;
+      string kind;
+      scaled = name.len() > 7 && name.substr(name.len() - 7, name.len() - 1) == "_scaled";
+      kind = name.substr(4, scaled ? name.len() - 8 : name.len() - 1);
+      loop_dyn = new(env, name);
+      loop_dyn.dynamics_signal(kind, scaled ? 2.0 : 1.0);
+      loop_dyn.dynamics_loops();
+      loop_dyn.set_ramp(50.0, -50.0, scaled ? 0.128 : 0.05);
+      loop_dyn.run_blocks = blocks != 0 ? blocks : (scaled ? 9600 : 7200);
+      loop_dyn.max_cycles = longint'(loop_dyn.run_blocks + 200) * BLOCK_SAMPLES * CYCLES_PER_SAMPLE;
+      return loop_dyn;
     end
     default: return null;
   endcase

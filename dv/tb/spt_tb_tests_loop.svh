@@ -247,6 +247,8 @@ class spt_test_dump_edges extends spt_test;
       ch[k] = make_channel(k, scn, gains_open(), gains_open());
       ch[k].sig.chip_rate = real'(r) / TWO_POW_32 * SAMPLE_RATE;
       ch[k].sig.carrier_freq = 1.0e30;
+      ch[k].chips_per_sample = real'(r) / TWO_POW_32;
+      ch[k].set_nbw();
       ch[k].cfg[CH_CODE_NOMINAL / 4] = 32'(r);
       ch[k].cfg[CH_AID / 4] = '0;
       x[k] = place(ch[k], n0, first_e[k], r, scn.doppler_hz);
@@ -355,3 +357,117 @@ class spt_test_tag_wrap extends spt_test;
     end
   endtask
 endclass
+
+// Loop orders and noise bandwidths (Hz) of one coefficient set; order 0 leaves a loop out
+typedef struct {
+  int  pll_order;
+  real pll_bw;
+  int  fll_order;
+  real fll_bw;
+  int  dll_order;
+  real dll_bw;
+} loop_bw_t;
+
+function automatic loop_bw_t loop_bw(int pll_order, real pll_bw, int fll_order, real fll_bw, int dll_order,
+                                     real dll_bw);
+  loop_bw_t b;
+  b.pll_order = pll_order;
+  b.pll_bw = pll_bw;
+  b.fll_order = fll_order;
+  b.fll_bw = fll_bw;
+  b.dll_order = dll_order;
+  b.dll_bw = dll_bw;
+  return b;
+endfunction
+
+function automatic loop_bw_t scale_bw(loop_bw_t b, real factor);
+  b.pll_bw *= factor;
+  b.fll_bw *= factor;
+  b.dll_bw *= factor;
+  return b;
+endfunction
+
+function automatic string bw_str(loop_bw_t b);
+  return $sformatf("PLL order %0d %0.1f Hz, FLL order %0d %0.1f Hz, DLL order %0d %0.2f Hz", b.pll_order, b.pll_bw,
+                   b.fll_order, b.fll_bw, b.dll_order, b.dll_bw);
+endfunction
+
+// Path gains of a loop filter updated every t seconds, from the usual analog
+// designs: first order w0 = 4 Bn; second order w0 = Bn / 0.53 with a2 = 1.414;
+// third order w0 = Bn / 0.7845 with a3 = 1.1 and b3 = 2.4. Each integrator
+// advances by its input times t once per update, so the gains are the powers
+// of w0 t. g1 feeds the output, g2 the first integrator and g3 the second.
+function automatic void loop_gains(int order, real bw, real t, output real g1, output real g2, output real g3);
+  real w;
+  g1 = 0.0;
+  g2 = 0.0;
+  g3 = 0.0;
+  case (order)
+    1: g1 = 4.0 * bw * t;
+    2: begin
+      w = bw / 0.53 * t;
+      g1 = 1.414 * w;
+      g2 = w * w;
+    end
+    3: begin
+      w = bw / 0.7845 * t;
+      g1 = 2.4 * w;
+      g2 = 1.1 * w * w;
+      g3 = w * w * w;
+    end
+    default: ;
+  endcase
+endfunction
+
+// Coefficient words of one set. A carrier coefficient of g 2^40 / N (N samples an
+// integration) moves the carrier rate by g cycles per integration for each cycle
+// of phase error, and a frequency error is the phase change over one
+// integration, so the FLL takes the gains of its order one integrator up. A code
+// coefficient of g 2^41 / (N slope) does the same for the code, with the
+// discriminator's slope per chip.
+function automatic void design_coefs(spt_chan ch, int unsigned base, loop_bw_t b, real slope);
+  real t, carrier, code;
+  real p1, p2, p3, f1, f2, f3, d1, d2, d3;
+  t = ch.integ_samples / SAMPLE_RATE;
+  carrier = 1099511627776.0 / ch.integ_samples;
+  code = 2.0 * carrier / slope;
+  loop_gains(b.pll_order, b.pll_bw, t, p1, p2, p3);
+  loop_gains(b.fll_order, b.fll_bw, t, f1, f2, f3);
+  loop_gains(b.dll_order, b.dll_bw, t, d1, d2, d3);
+  ch.cfg[base + COEF_DLL_K1] = coef_word(d1 * code);
+  ch.cfg[base + COEF_DLL_K2] = coef_word(d2 * code);
+  ch.cfg[base + COEF_PLL_K1] = coef_word(p1 * carrier);
+  ch.cfg[base + COEF_PLL_K2] = coef_word(p2 * carrier);
+  ch.cfg[base + COEF_PLL_K3] = coef_word(p3 * carrier);
+  ch.cfg[base + COEF_FLL_K1] = coef_word(f1 * carrier);
+  ch.cfg[base + COEF_FLL_K2] = coef_word(f2 * carrier);
+endfunction
+
+function automatic string coef_str(spt_chan ch, int unsigned base);
+  string s;
+  string names[7];
+  names = '{"DLL_K1", "DLL_K2", "PLL_K1", "PLL_K2", "PLL_K3", "FLL_K1", "FLL_K2"};
+  s = "";
+  foreach (names[k])
+    s = {s, $sformatf(" %s %0d<<%0d", names[k], ch.cfg[base + k][15:0], ch.cfg[base + k][20:16])};
+  return s;
+endfunction
+
+// Monitor settings the specification recommends for integrations of 1 ms; the
+// sine-BOC fields are ignored for BPSK-R
+function automatic void recommended_monitor(spt_chan ch);
+  int unsigned energy_thr, rec_step, count, pull, m;
+  m = ch.boc_m != 0 ? ch.boc_m : 2;
+  energy_thr = m == 2 ? 6 : (m == 4 ? 1 : 0);
+  ch.cfg[CH_MON0 / 4] = {8'd8, 8'd4, 4'd0, 4'd3, 8'd40};
+  ch.cfg[CH_MON1 / 4] = {8'd0, 8'd1, 16'd5243};
+  ch.cfg[W_MON2] = {8'd51, 8'd4, 8'd16, 8'(energy_thr)};
+
+  // Widest sweep step under the half-width at the pull-in kappa, fewest offsets over 3 chips
+  pull = ch.cfg[CH_KAPPA / 4][7:0];
+  rec_step = (65536 * (256 - pull) - 1) / (m * (512 - pull));
+  if (rec_step > 12288) rec_step = 12288;
+  count = (3 * 65536 + rec_step - 1) / rec_step + 1;
+  ch.cfg[W_REC0] = {4'd3, 4'd4, 8'(count), 16'(rec_step)};
+  ch.cfg[W_REC1] = {8'd0, 8'd10, 8'd20, 8'd30};
+endfunction
