@@ -36,6 +36,7 @@ help:
 	@echo "make seeds   every test with random stimulus at N=$(N) seeds derived from its listed one; TEST_ARGS as for test"
 	@echo "make mutants deliberate one-line RTL faults run against their tests (dv/mutants)"
 	@echo "make synth   synthesis of the full-size build at the slow corner (synth-small: one engine)"
+	@echo "make pnr     synthesis, place and route of each unit of PNR_UNITS ($(PNR_UNITS)) at both corners, then the figures"
 	@echo "make clean   remove $(BUILD)/"
 	@echo "Builds: default, and noopt ($(PARAMS_noopt)); lint-noopt etc. run one."
 
@@ -87,6 +88,12 @@ synth: check-files
 	$(SYNTH) --out $(SYN_DIR)/full
 synth-small: check-files
 	$(SYNTH) --out $(SYN_DIR)/small -GNUM_ENGINES=1
+
+# Layout unit by unit, each through synthesis and the router (syn/README.rst)
+PNR_UNITS ?= engine lp regmeas
+.PHONY: pnr
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
 
 # Mutants: deliberate one-line faults, each applied to a copy of rtl/ and run
 # against its test (dv/mutants/README.rst). MUTANT_UNITS names the units whose

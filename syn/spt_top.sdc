@@ -29,3 +29,13 @@ set_output_delay -min 0 -clock clk $data_outputs
 # A small buffer drives each input, and each output drives four buffer inputs (0.51 fF each).
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
+
+# Time the reset once it is buffered
+# Layout sets spt_reset_buffered and reads this file again before the clock tree, after
+# placement has buffered rst_n; the reset then takes the budget and driver of a data input.
+if {[info exists ::spt_reset_buffered]} {
+  set reset_input [get_ports rst_n]
+  set_input_delay -max [expr {0.4 * $clock_period}] -clock clk $reset_input
+  set_input_delay -min 0 -clock clk $reset_input
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_input
+}

@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+"""Figures of finished layouts.
+
+    syn/pnr_report.py UNIT_DIR...
+
+Each UNIT_DIR is build/.../pnr/UNIT, as make pnr leaves it.
+"""
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ["WC", "BC"]
+CHECKS = ["setup", "hold"]
+NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
+
+
+class ReportError(Exception):
+    pass
+
+
+def sections(path):
+    """Split a report at its '## name' lines into 'key value' pairs."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    found, current = {}, None
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        if line.startswith("## "):
+            current = line[3:].strip()
+            found[current] = {}
+            continue
+        match = re.fullmatch(rf"(\w+) ({NUMBER})", line.strip())
+        if current is None or not match:
+            raise ReportError(f"{path}:{num}: cannot read '{line}'")
+        found[current][match.group(1)] = float(match.group(2))
+    return found
+
+
+def value(found, section, key, path):
+    if section not in found:
+        raise ReportError(f"{path}: section '## {section}' is missing")
+    if key not in found[section]:
+        raise ReportError(f"{path}: section '## {section}' has no line '{key} NUMBER'")
+    return found[section][key]
+
+
+def drc_count(reports, logs):
+    """Violations left by the router, by its report and by its metrics."""
+    path = reports / "5_route_drc.rpt"
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    listed = 0
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        if line.startswith("violation type:"):
+            listed += 1
+        elif line.strip() and not line[0].isspace():
+            raise ReportError(f"{path}:{num}: cannot read '{line}'")
+    metrics = logs / "5_2_route.json"
+    if not metrics.is_file():
+        raise ReportError(f"missing report {metrics}")
+    try:
+        count = json.loads(metrics.read_text())["detailedroute__route__drc_errors"]
+    except (ValueError, KeyError) as error:
+        raise ReportError(f"{metrics}: no readable drc_errors metric ({error})")
+    if not isinstance(count, int) or count != listed:
+        raise ReportError(f"{metrics}: {count} violations, but {path} lists {listed}")
+    return count
+
+
+def plain_lines(path):
+    """'key value' lines of a report without sections."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    found = {}
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        match = re.fullmatch(rf"(\w+) ({NUMBER})", line.strip())
+        if not match:
+            raise ReportError(f"{path}:{num}: cannot read '{line}'")
+        found[match.group(1)] = float(match.group(2))
+    return found
+
+
+def read_unit(unit_dir):
+    unit = unit_dir.name
+    design = f"spt_pnr_{unit}"
+    reports = unit_dir / "flow" / "reports" / "asap7" / design / "base"
+    logs = unit_dir / "flow" / "logs" / "asap7" / design / "base"
+    result = {"unit": unit}
+
+    path = reports / "6_corners.rpt"
+    found = sections(path)
+    for corner in CORNERS:
+        for check in CHECKS:
+            for key in ["wns", "tns", "worst_slack"]:
+                result[f"{check} {corner} {key}"] = value(found, f"{check} {corner}", key, path)
+    for key in ["cell_area", "core_area", "utilization"]:
+        result[key] = value(found, "area", key, path)
+    result["unrouted"] = int(value(found, "routing", "unrouted_nets", path))
+
+    result["drc"] = drc_count(reports, logs)
+
+    path = unit_dir / "runtime.rpt"
+    run = plain_lines(path)
+    if "seconds" not in run:
+        raise ReportError(f"{path}: no line 'seconds NUMBER'")
+    result["seconds"] = int(run["seconds"])
+
+    netlist = unit_dir / "flow" / "results" / "asap7" / design / "base" / "6_final.v"
+    if not netlist.is_file():
+        raise ReportError(f"missing routed netlist {netlist}")
+    result["netlist"] = netlist
+    return result
+
+
+def misses(result):
+    found = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            slack = result[f"{check} {corner} worst_slack"]
+            if slack < 0 or result[f"{check} {corner} tns"] < 0:
+                found.append(f"{check} at {corner} ({slack:.1f} ps)")
+    if result["unrouted"]:
+        found.append(f"{result['unrouted']} unrouted nets")
+    if result["drc"]:
+        found.append(f"{result['drc']} router DRC violations")
+    return found
+
+
+def main():
+    if len(sys.argv) < 2:
+        print(__doc__.strip(), file=sys.stderr)
+        sys.exit(2)
+    results = []
+    for name in sys.argv[1:]:
+        print(f"pnr_report: reading {name}", flush=True)
+        try:
+            results.append(read_unit(Path(name)))
+        except ReportError as error:
+            print(f"pnr_report: ERROR: {error}", file=sys.stderr)
+            sys.exit(1)
+
+    # Print the table
+    head = ["unit"]
+    for corner in CORNERS:
+        head += [f"setup WNS {corner}", f"setup TNS {corner}", f"hold WNS {corner}",
+                 f"hold TNS {corner}"]
+    head += ["area um2", "util", "unrouted", "DRC", "time s"]
+    rows = []
+    for result in results:
+        row = [result["unit"]]
+        for corner in CORNERS:
+            for check in CHECKS:
+                row += [f"{result[f'{check} {corner} wns']:.1f}",
+                        f"{result[f'{check} {corner} tns']:.1f}"]
+        row += [f"{result['cell_area']:.0f}", f"{100 * result['utilization']:.1f}%",
+                str(result["unrouted"]), str(result["drc"]), str(result["seconds"])]
+        rows.append(row)
+    widths = [max(len(row[i]) for row in [head] + rows) for i in range(len(head))]
+    print("Times in ps; WNS and TNS are 0 where every path meets.")
+    for row in [head] + rows:
+        print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+
+    # Judge each layout
+    failed = False
+    for result in results:
+        found = misses(result)
+        worst = ", ".join(
+            f"{check} {min(result[f'{check} {c} worst_slack'] for c in CORNERS):.1f} ps"
+            for check in CHECKS)
+        print(f"{result['unit']}: {'FAIL: ' + ', '.join(found) if found else 'pass'}; "
+              f"worst slack {worst}; routed netlist {result['netlist']}")
+        failed = failed or bool(found)
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
