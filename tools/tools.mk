@@ -57,6 +57,9 @@ SYNTH = $(PYTHON) tools/synth --top $(TOP) --sdc $(SYN_SDC) -f $(RTL_F) --reset 
   $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') \
   --threads $(NPROC) --paths $(SYNTH_PATHS)
 
+# Layout: gatesyn, then laypnr under OpenROAD-flow-scripts, unit by unit
+include tools/pnr.mk
+
 # Coverage: each testbench built by Verilator with line, branch and cover-point
 # counts (no -march=native), the data merged and annotated by verilator_coverage.
 VERILATOR_COVERAGE ?= verilator_coverage
