@@ -817,6 +817,7 @@ module tb_lp #(
       "lp_boc_random": test_boc_random();
       "lp_cycle_slip": test_cycle_slip();
       "lp_pullin": test_pullin();
+      "lp_pullin_recommended": test_pullin_recommended();
       "lp_accuracy": test_accuracy();
       "lp_lock_time": test_lock_time();
       default: env.error($sformatf("unknown test %s", test_name));

@@ -209,6 +209,29 @@
     endcase
   endfunction
 
+  // Monitor settings recommended for 1 ms integrations, with the widest legal sweep step
+  function automatic void boc_recommended(boc_plan plan);
+    plan.sig_thr = 40;
+    plan.avg_shift = 3;
+    plan.lock_on = 4;
+    plan.lock_off = 8;
+    plan.pli_thr = 5243;
+    plan.window = 1;
+    plan.energy_thr = plan.m == 2 ? 6 : plan.m == 4 ? 1 : 0;
+    plan.wd_thr = 16;
+    plan.wd_limit = 4;
+    plan.slip_thr = 51;
+    plan.dwell = 4;
+    plan.max_fail = 3;
+    plan.wait_dumps = 30;
+    plan.lock_hold = 20;
+    plan.ramp_hold = 10;
+    plan.nbw = 4096;
+    plan.rec_step = (65536 * (256 - plan.kappa_pull) - 1) / (plan.m * (512 - plan.kappa_pull));
+    if (plan.rec_step > 12288) plan.rec_step = 12288;
+    plan.rec_count = (3 * 65536 + plan.rec_step - 1) / plan.rec_step + 1;
+  endfunction
+
   function automatic real doppler_draw();
     return uniform(-4000.0, 4000.0);
   endfunction
@@ -301,7 +324,7 @@
       plan.lock_off = 6;
       plan.window = 3;
 
-      // The watchdog counts on through a sweep, so give it time to drain after the return
+      // A long WAIT, set when the watchdog still counted on through a sweep and kept since
       plan.wait_dumps = 200;
       if (plan.m == 6) plan.wd_thr = 18;
       plan.kappa_step = 16;

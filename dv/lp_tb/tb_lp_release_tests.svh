@@ -1,28 +1,5 @@
 // Held-record release tests of the loop-processor testbench
 
-  // Monitor settings recommended for 1 ms integrations, with the widest legal sweep step
-  function automatic void boc_recommended(boc_plan plan);
-    plan.sig_thr = 40;
-    plan.avg_shift = 3;
-    plan.lock_on = 4;
-    plan.lock_off = 8;
-    plan.pli_thr = 5243;
-    plan.window = 1;
-    plan.energy_thr = plan.m == 2 ? 6 : plan.m == 4 ? 1 : 0;
-    plan.wd_thr = 16;
-    plan.wd_limit = 4;
-    plan.slip_thr = 51;
-    plan.dwell = 4;
-    plan.max_fail = 3;
-    plan.wait_dumps = 30;
-    plan.lock_hold = 20;
-    plan.ramp_hold = 10;
-    plan.nbw = 4096;
-    plan.rec_step = (65536 * (256 - plan.kappa_pull) - 1) / (plan.m * (512 - plan.kappa_pull));
-    if (plan.rec_step > 12288) plan.rec_step = 12288;
-    plan.rec_count = (3 * 65536 + plan.rec_step - 1) / plan.rec_step + 1;
-  endfunction
-
   // Wait until every record of the given channels has been taken by the loop processor
   task automatic wait_channels_taken(int channels[$]);
     bit waiting;

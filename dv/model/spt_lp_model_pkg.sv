@@ -284,6 +284,13 @@ package spt_lp_model_pkg;
     int unsigned          unlocked_recoveries;
     bit                   failed;
 
+    // Recovery events of the session, for messages
+    int unsigned          session_triggers[TRIGGER_WATCHDOG + 1];
+    int unsigned          session_returns;
+    int unsigned          session_failed_sweeps;
+    int unsigned          failures_by_relock;
+    int unsigned          failures_by_sweeps;
+
     // Held measurement record
     bit                   held;
     meas_rec_t            held_rec;
@@ -319,6 +326,7 @@ package spt_lp_model_pkg;
       held = 1'b0;
       held_rec = '0;
       clear_boc();
+      clear_counts();
     endfunction
 
     // Monitor tests and recovery of a new session
@@ -345,6 +353,15 @@ package spt_lp_model_pkg;
       failed_sweeps = 0;
       unlocked_recoveries = 0;
       failed = 1'b0;
+    endfunction
+
+    // Counts of the recovery events of a session, kept past its end for messages
+    function void clear_counts();
+      foreach (session_triggers[i]) session_triggers[i] = 0;
+      session_returns = 0;
+      session_failed_sweeps = 0;
+      failures_by_relock = 0;
+      failures_by_sweeps = 0;
     endfunction
   endclass
 
@@ -424,6 +441,7 @@ package spt_lp_model_pkg;
       if (tag != ch.tag || (running && !ch.running)) begin
         ch.first = 1'b1;
         ch.clear_boc();
+        if (running) ch.clear_counts();
         if (session_clears_monitor) begin
           ch.code_present_count = 0;
           ch.code_absent_count = 0;
@@ -967,6 +985,7 @@ package spt_lp_model_pkg;
           else if (watchdog_trip) last.trigger = TRIGGER_WATCHDOG;
           if (last.trigger != TRIGGER_NONE) begin
             triggers[int'(last.trigger)]++;
+            ch.session_triggers[int'(last.trigger)]++;
             ch.phase = REC_STEP_SKIP;
             ch.wait_armed = 1'b0;
             ch.offset_index = 0;
@@ -1001,6 +1020,7 @@ package spt_lp_model_pkg;
             end else if (ch.best_index >= 0) begin
               ch.failed_sweeps = 0;
               returns++;
+              ch.session_returns++;
               distance = (longint'(ch.best_index) - longint'(ch.offset_index)) * (longint'(rec_step) << 16);
               step = 34'(distance >>> 1);
               ch.move_rest = 34'(distance - (distance >>> 1));
@@ -1009,9 +1029,11 @@ package spt_lp_model_pkg;
             end else begin
               ch.failed_sweeps++;
               sweeps_failed++;
+              ch.session_failed_sweeps++;
               if (ch.failed_sweeps >= max_fail) begin
                 ch.failed = 1'b1;
                 failures_by_sweeps++;
+                ch.failures_by_sweeps++;
               end else begin
                 // Back to the first offset for the next sweep, in two updates like the return
                 distance = -longint'(ch.offset_index) * (longint'(rec_step) << 16);
@@ -1041,6 +1063,7 @@ package spt_lp_model_pkg;
             if (ch.unlocked_recoveries >= max_fail) begin
               ch.failed = 1'b1;
               failures_by_relock++;
+              ch.failures_by_relock++;
             end
           end else begin
             ch.phase = REC_DWELL;
@@ -1049,6 +1072,25 @@ package spt_lp_model_pkg;
           end
         end
       endcase
+    endfunction
+
+    // Recoveries started in a channel's session
+    function int recoveries(int channel);
+      int n;
+      n = 0;
+      foreach (chan[channel].session_triggers[i]) n += chan[channel].session_triggers[i];
+      return n;
+    endfunction
+
+    // Recoveries of a channel's session by trigger, returns and failed sweeps
+    function string recovery_string(int channel);
+      spt_lp_chan ch = chan[channel];
+      return $sformatf("recoveries: wait %0d, lock lost %0d, energy %0d, watchdog %0d; returns %0d, failed sweeps %0d%s",
+                       ch.session_triggers[TRIGGER_WAIT], ch.session_triggers[TRIGGER_LOST],
+                       ch.session_triggers[TRIGGER_ENERGY], ch.session_triggers[TRIGGER_WATCHDOG],
+                       ch.session_returns, ch.session_failed_sweeps,
+                       ch.failures_by_relock != 0 ? "; idled by recoveries without lock"
+                       : ch.failures_by_sweeps != 0 ? "; idled by failed sweeps" : "");
     endfunction
 
     function string trace_string();

@@ -37,9 +37,9 @@
   endfunction
 
   // Sine-BOC(1,1) pull-in: Delta 0.2 chip, kappa 0 to 0.3 (77 / 256), T = 1 ms. The wide DLL
-  // is first order, so that noise before the first lock cannot wind up its integrator. Noise
-  // dumps of a sweep push the watchdog count up, so its threshold sits well above noise and
-  // WAIT leaves time for the count to drain after the return.
+  // is first order, so that noise before the first lock cannot wind up its integrator. The
+  // monitor settings were chosen when the watchdog still counted through a sweep, with its
+  // threshold well above noise and a long WAIT; they are kept as they were.
   function automatic boc_plan pullin_plan();
     boc_plan plan;
     plan = new(2, 0.2);
@@ -67,9 +67,24 @@
     return plan;
   endfunction
 
-  // lp_pullin: seeded trials of handover code errors within 1.5 chips, 64 at a time
-  task automatic test_pullin();
+  // The same loops with the recommended monitor settings
+  function automatic boc_plan pullin_recommended_plan();
     boc_plan plan;
+    plan = pullin_plan();
+    boc_recommended(plan);
+    return plan;
+  endfunction
+
+  task automatic test_pullin();
+    run_pullin(pullin_plan(), "pull-in");
+  endtask
+
+  task automatic test_pullin_recommended();
+    run_pullin(pullin_recommended_plan(), "pull-in with the recommended monitor settings");
+  endtask
+
+  // lp_pullin: seeded trials of handover code errors within 1.5 chips, 64 at a time
+  task automatic run_pullin(boc_plan plan, string label);
     boc_plan plans[$];
     boc_trial_t trials[$];
     boc_noise_file noise;
@@ -79,13 +94,15 @@
     int file_dumps;
     int hits;
     int misses;
+    int recovered;
+    real tau_max;
     if (!$value$plusargs("trials=%d", trial_count)) trial_count = 500;
+    if (!$value$plusargs("tau_max=%f", tau_max)) tau_max = 1.5;
     if (!$value$plusargs("dumps=%d", dumps)) dumps = 500;
     boc_prepare();
-    plan = pullin_plan();
     plans.push_back(plan);
-    load_shapes(plans, $sformatf(" --trials pullin:%0d:1.5:5:4000 --noise pullin:pullin:2:0.2:%0d:%.3f",
-                                 trial_count, dumps, noise_sigma()));
+    load_shapes(plans, $sformatf(" --trials pullin:%0d:%.3f:5:4000 --noise pullin:pullin:2:0.2:%0d:%.3f",
+                                 trial_count, tau_max, dumps, noise_sigma()));
     read_trials("pullin", trials);
     noise = new();
     if (!noise.open({stimulus_dir, "/pullin.noise"}, file_trials, file_dumps)
@@ -93,11 +110,16 @@
       env.error("pull-in: stimulus files do not match the run");
       return;
     end
+    $display("%s: SIG_THR %0d, AVG_SHIFT %0d, LOCK_ON %0d, LOCK_OFF %0d, PLI_THR %0d, WINDOW %0d, ENERGY_THR %0d, WD_THR %0d, WD_LIMIT %0d, SLIP_THR %0d, DWELL %0d, MAX_FAIL %0d, WAIT %0d, LOCK_HOLD %0d, RAMP_HOLD %0d, NBW %0d",
+             label, plan.sig_thr, plan.avg_shift, plan.lock_on, plan.lock_off, plan.pli_thr,
+             plan.window, plan.energy_thr, plan.wd_thr, plan.wd_limit, plan.slip_thr, plan.dwell,
+             plan.max_fail, plan.wait_dumps, plan.lock_hold, plan.ramp_hold, plan.nbw);
     $display("pull-in: %0d trials of %0d ms, sine-BOC(1,1) at 40 dB-Hz, Delta 0.2 chip, kappa %0d to %0d / 256, sweep step %0d / 65536 chip over %0d offsets",
              trial_count, dumps, plan.kappa_pull, plan.kappa_track, plan.rec_step, plan.rec_count);
 
     hits = 0;
     misses = 0;
+    recovered = 0;
     for (int first = 0; first < trial_count; first += NUM_CHANNELS) begin
       int batch[$];
       real row[NOISE_PARTS];
@@ -127,14 +149,16 @@
         boc_trial_t trial;
         c = batch[i];
         trial = trials[first + i];
+        if (env.model.recoveries(c) != 0) recovered++;
         if (env.chan[c].running && abs_real(boc_links[c].tau) < 0.05) begin
           hits++;
         end else begin
           misses++;
-          $display("  miss: trial %0d seed %0d initial error %7.3f chip, final error %8.4f chip, %s, kappa %0d, lock %0b, recovery %0b",
+          $display("  miss: trial %0d seed %0d initial error %7.3f chip, final error %8.4f chip, %s, kappa %0d, lock %0b, recovery %0b, %s",
                    first + i, trial.seed, trial.tau, boc_links[c].tau,
                    env.chan[c].running ? "running" : "recovery failed", env.model.kappa(c),
-                   env.model.code_lock(c), env.model.in_recovery(c));
+                   env.model.code_lock(c), env.model.in_recovery(c),
+                   env.model.recovery_string(c));
         end
         if (env.chan[c].running) env.stop(c);
       end
@@ -143,6 +167,7 @@
                          first + batch.size() - 1, hits, boc_trigger_counts()));
     end
     noise.close();
+    $display("pull-in: %0d of %0d trials started a recovery", recovered, trial_count);
     $display("pull-in: %0d of %0d trials on the main peak within 0.05 chip after %0d ms: %.1f%% (required 98%%)",
              hits, trial_count, dumps, 100.0 * real'(hits) / real'(trial_count));
     if (hits * 100 < 98 * trial_count)
