@@ -348,6 +348,90 @@ def zero_crossings(tau, s, zero=1e-12, lobe=1e-3):
     return Crossings(stable, unstable, ignored)
 
 
+# MBOC received with a sine-BOC(1,1) replica
+
+MBOC_M = 12
+MBOC_REPLICA_M = 2
+TMBOC_PERIOD = 33
+TMBOC_BOC61_CHIPS = (0, 4, 6, 29)
+
+
+def lift_shape(d, M):
+    """A symbol of len(d) levels written on a grid of M sub-chips (len(d) divides M)."""
+    d = np.asarray(d, float)
+    if M % len(d):
+        raise ValueError(f"{len(d)} levels do not divide {M} sub-chips")
+    return np.repeat(d, M // len(d))
+
+
+def cboc_shape(pilot):
+    """CBOC chip symbol on 12 sub-chips: sqrt(10/11) BOC(1,1) plus (data) or minus (pilot)
+    sqrt(1/11) BOC(6,1). The two parts are orthogonal, so the symbol has unit power."""
+    boc11 = lift_shape(boc_shape(2), MBOC_M)
+    boc61 = boc_shape(MBOC_M)
+    return np.sqrt(10.0 / 11.0) * boc11 + (-1.0 if pilot else 1.0) * np.sqrt(1.0 / 11.0) * boc61
+
+
+def mboc_components(kind):
+    """(weight, 12-level chip symbol) pairs whose weighted sum is the received correlation.
+
+    TMBOC sends BOC(6,1) on 4 chips of every 33 and BOC(1,1) on the rest. With a code
+    of ideal autocorrelation only a chip's own symbol meets the replica's, so the
+    correlation is the chip-count weighted sum of the two.
+    """
+    if kind == "cboc_data":
+        return [(1.0, cboc_shape(pilot=False))]
+    if kind == "cboc_pilot":
+        return [(1.0, cboc_shape(pilot=True))]
+    if kind == "tmboc":
+        boc61_share = len(TMBOC_BOC61_CHIPS) / TMBOC_PERIOD
+        return [(1.0 - boc61_share, lift_shape(boc_shape(2), MBOC_M)),
+                (boc61_share, boc_shape(MBOC_M))]
+    raise ValueError(f"unknown MBOC kind {kind}")
+
+
+def mboc_front_end(bandwidth=4e6, order=None):
+    """Front end at the 1.023 Mcps chip rate on the 12 sub-chip grid."""
+    return FrontEnd(6, 1, bandwidth, order)
+
+
+def mboc_correlation(kind, d_local, tau, front_end=None):
+    """Received MBOC against a local symbol of the replica (any M dividing 12)."""
+    local = lift_shape(d_local, MBOC_M)
+    total = np.zeros(np.shape(np.asarray(tau, float)))
+    for weight, shape in mboc_components(kind):
+        if front_end is None:
+            total = total + weight * correlation(shape, local, tau)
+        else:
+            total = total + weight * front_end.correlation(shape, local, tau)
+    return total
+
+
+def mboc_pcf(kind, kappa, tau, front_end=None):
+    """Equation (41) from the gated pair of the sine-BOC(1,1) replica, noise free."""
+    first, last = gate_shapes(MBOC_REPLICA_M)
+    scale = np.sqrt(MBOC_REPLICA_M)
+    z1 = scale * mboc_correlation(kind, first, tau, front_end)
+    z2 = scale * mboc_correlation(kind, last, tau, front_end)
+    return pcf(z1, z2, kappa)
+
+
+def mboc_s_curve(kind, kappa, delta, tau, front_end=None, normalized=False):
+    """Code discriminator of a BOC(1,1) replica on a received MBOC signal, as s_curve()."""
+    tau = np.asarray(tau, float)
+    early = mboc_pcf(kind, kappa, tau + delta / 2.0, front_end)
+    late = mboc_pcf(kind, kappa, tau - delta / 2.0, front_end)
+    return discriminator(early, late, normalized)
+
+
+def tmboc_chip_shapes(chips):
+    """Per-chip 12-level symbols of a TMBOC signal of the given length."""
+    boc11 = lift_shape(boc_shape(2), MBOC_M)
+    boc61 = boc_shape(MBOC_M)
+    return np.array([boc61 if j % TMBOC_PERIOD in TMBOC_BOC61_CHIPS else boc11
+                     for j in range(chips)])
+
+
 # Correlator noise
 
 def local_replicas(M, delta):
