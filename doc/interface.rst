@@ -566,7 +566,7 @@ Recommended monitor settings
         - One dump after ``S`` judges a held record
       * - ``MON2.ENERGY_THR``
         - 6 for M = 2, 1 for M = 4, 0 above
-        - The main peak's PCF energy is about 0.7 of ``|P|^2`` for M = 2 and 0.18 for M = 4
+        - Passes above 0.375 of ``|P|^2`` for M = 2 and 0.0625 for M = 4, and the test is open above M = 4
       * - ``MON2.WD_THR``, ``MON2.WD_LIMIT``
         - 16, 4
         - Side-high when VE or VL exceeds P
