@@ -421,6 +421,19 @@ package spt_lp_tb_pkg;
     meas_rec_t    exp_rec[MAX_CHANNELS][$];
     longint       exp_rec_at[MAX_CHANNELS][$];
 
+    // A session event may drop a record transferred less than race_cycles before it. Such a
+    // record's outputs are optional, and flags that its loss would move are not compared.
+    int           race_cycles;
+    bit           exp_upd_opt[MAX_CHANNELS][$];
+    bit           exp_stat_opt[MAX_CHANNELS][$];
+    bit           exp_rec_opt[MAX_CHANNELS][$];
+    logic [15:0]  exp_rec_loose[MAX_CHANNELS][$];
+    bit           loose_kappa[MAX_CHANNELS];
+    bit           loose_slip[MAX_CHANNELS];
+    logic [15:0]  marker_loose[string];
+    int           optional_dropped;
+    int           optional_kept;
+
     // Observed outputs for tests that look at them
     nco_upd_t     seen_upd[MAX_CHANNELS][$];
     lp_status_t   seen_stat[MAX_CHANNELS][$];
@@ -428,11 +441,8 @@ package spt_lp_tb_pkg;
     bit           keep_seen;
     bit           follow_updates;
 
-    // Channels whose outputs are kept but not compared with the model, and when their
-    // markers were taken and their session events driven
-    bit           unchecked[MAX_CHANNELS];
+    // When markers were taken and session events driven
     longint       marker_taken_at[string];
-    meas_rec_t    unchecked_rec[string];
     longint       session_at[MAX_CHANNELS][$];
     bit           stop_on_failure;
     int           trace_channel;
@@ -468,7 +478,8 @@ package spt_lp_tb_pkg;
       model.session_clears_saturation = !$test$plusargs("session_keeps_saturation");
       for (int c = 0; c < MAX_CHANNELS; c++) begin
         chan[c] = new(c);
-        unchecked[c] = 1'b0;
+        loose_kappa[c] = 1'b0;
+        loose_slip[c] = 1'b0;
         pending_sess[c] = 0;
         last_dump_accept[c] = -1000000;
         for (int b = 0; b < 2; b++) begin
@@ -485,6 +496,9 @@ package spt_lp_tb_pkg;
       bubble_percent = 0;
       guard_cycles = 2500;
       hold_cycles = 8;
+      race_cycles = 400;
+      optional_dropped = 0;
+      optional_kept = 0;
       min_dump_gap = 512;
       keep_seen = 1'b0;
       follow_updates = 1'b1;
@@ -540,13 +554,51 @@ package spt_lp_tb_pkg;
       meas_rec_t mrec;
       while (model.released.size() != 0) begin
         mrec = model.released.pop_front();
-        if (unchecked[mrec.channel]) begin
-          unchecked_rec[$sformatf("%0d:%h", mrec.channel, mrec.sample)] = mrec;
-          continue;
-        end
-        exp_rec[mrec.channel].push_back(mrec);
-        exp_rec_at[mrec.channel].push_back(cycle);
+        push_rec(mrec);
       end
+    endfunction
+
+    // Expected record, optional when its marker was taken just before a session event now
+    function void push_rec(meas_rec_t mrec, logic [15:0] loose = '0);
+      int c;
+      string key;
+      c = int'(mrec.channel);
+      key = $sformatf("%0d:%h", c, mrec.sample);
+      if (marker_loose.exists(key)) loose |= marker_loose[key];
+      exp_rec[c].push_back(mrec);
+      exp_rec_at[c].push_back(cycle);
+      exp_rec_opt[c].push_back(1'b0);
+      exp_rec_loose[c].push_back(loose);
+    endfunction
+
+    function bit marker_in_race(int c, logic [SAMPLE_TAG_W-1:0] sample);
+      string key;
+      key = $sformatf("%0d:%h", c, sample);
+      return marker_taken_at.exists(key) && cycle - marker_taken_at[key] < longint'(race_cycles);
+    endfunction
+
+    // Mark what a session event driven now may drop: outputs of dumps and markers taken less than
+    // race_cycles ago and not yet out. Records that such a loss would change lose their flags.
+    // Gives whether a dump may be dropped.
+    function bit mark_race(int c);
+      bit dump_in_race;
+      dump_in_race = 1'b0;
+      foreach (exp_upd[c][i]) begin
+        if (cycle - exp_upd_at[c][i] < longint'(race_cycles)) begin
+          exp_upd_opt[c][i] = 1'b1;
+          dump_in_race = 1'b1;
+        end
+      end
+      foreach (exp_stat[c][i])
+        if (cycle - exp_stat_at[c][i] < longint'(race_cycles)) exp_stat_opt[c][i] = 1'b1;
+      foreach (exp_rec[c][i]) begin
+        if (marker_in_race(c, exp_rec[c][i].sample)) exp_rec_opt[c][i] = 1'b1;
+        if (cycle - exp_rec_at[c][i] < longint'(race_cycles)) begin
+          exp_rec_loose[c][i][FLAG_CODE_LOCK] = 1'b1;
+          exp_rec_loose[c][i][FLAG_SIDE_PEAK] = 1'b1;
+        end
+      end
+      return dump_in_race;
     endfunction
 
     function void queue_session(int channel, logic [7:0] tag, bit running, logic [3:0] gen);
@@ -594,6 +646,9 @@ package spt_lp_tb_pkg;
     function bit next_session(output int channel, output logic [7:0] tag, output bit running,
                               output logic [3:0] gen);
       int c;
+      bit race;
+      meas_rec_t mrec;
+      logic [15:0] loose;
       if (sess_channel_q.size() == 0) return 1'b0;
       c = sess_channel_q[0];
       if (bank_busy(c, 1'b0) || bank_busy(c, 1'b1)) return 1'b0;
@@ -604,13 +659,29 @@ package spt_lp_tb_pkg;
       pending_sess[channel]--;
       hold_until[channel][0] = cycle + hold_cycles;
       hold_until[channel][1] = cycle + hold_cycles;
+      race = race_cycles > 0 && mark_race(channel);
+      if (race) begin
+        loose_kappa[channel] = 1'b1;
+        loose_slip[channel] = 1'b1;
+      end
       model.session(channel, tag, running, gen);
       session_at[channel].push_back(cycle);
       if (verbose)
         $display("[%0d] session event of channel %0d: tag %0d running %0b gen %0d, %0d cycles after its last record",
                  cycle, channel, tag, running, gen, cycle - (last_accept[channel][0] > last_accept[channel][1]
                  ? last_accept[channel][0] : last_accept[channel][1]));
-      take_released();
+
+      // A released record's window flags depend on any dump the event may drop
+      while (model.released.size() != 0) begin
+        mrec = model.released.pop_front();
+        loose = '0;
+        if (race) begin
+          loose[FLAG_CODE_LOCK] = 1'b1;
+          loose[FLAG_SIDE_PEAK] = 1'b1;
+        end
+        push_rec(mrec, loose);
+        if (marker_in_race(int'(mrec.channel), mrec.sample)) exp_rec_opt[mrec.channel][$] = 1'b1;
+      end
       return 1'b1;
     endfunction
 
@@ -653,6 +724,18 @@ package spt_lp_tb_pkg;
       last_accept[c][rec.gen[0]] = cycle;
       if (rec.kind == REC_DUMP) last_dump_accept[c] = cycle;
       else marker_taken_at[$sformatf("%0d:%h", c, rec.sample)] = cycle;
+
+      // Kappa carried into a new session and the slip bit may come from a dropped dump
+      if (model.accepts(rec)) begin
+        if (rec.kind == REC_DUMP) begin
+          loose_kappa[c] = 1'b0;
+        end else begin
+          if (loose_kappa[c] || loose_slip[c])
+            marker_loose[$sformatf("%0d:%h", c, rec.sample)] = {loose_kappa[c] ? 8'hFF : 8'h00, 4'h0,
+                                                                loose_slip[c], 3'b000};
+          loose_slip[c] = 1'b0;
+        end
+      end
       model.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
       if (c == trace_channel && has_upd)
         $display("[%0d] channel %0d sample %h: %s", cycle, c, rec.sample, model.trace_string());
@@ -669,25 +752,18 @@ package spt_lp_tb_pkg;
                    rec.kind == REC_DUMP ? "dump" : "marker", c, rec.session, model.chan[c].tag,
                    model.chan[c].running);
       end
-      if (unchecked[c]) begin
-        if (has_rec) unchecked_rec[$sformatf("%0d:%h", c, mrec.sample)] = mrec;
-        has_upd = 1'b0;
-        has_stat = 1'b0;
-        has_rec = 1'b0;
-      end
       if (has_upd) begin
         exp_upd[c].push_back(upd);
         exp_upd_at[c].push_back(cycle);
+        exp_upd_opt[c].push_back(1'b0);
         if (follow_updates) chan[c].follow(upd);
       end
       if (has_stat) begin
         exp_stat[c].push_back(stat);
         exp_stat_at[c].push_back(cycle);
+        exp_stat_opt[c].push_back(1'b0);
       end
-      if (has_rec) begin
-        exp_rec[c].push_back(mrec);
-        exp_rec_at[c].push_back(cycle);
-      end
+      if (has_rec) push_rec(mrec);
       take_released();
       if (has_stat && stat.failed && stop_on_failure && chan[c].running) stop(c);
     endfunction
@@ -724,7 +800,12 @@ package spt_lp_tb_pkg;
       nco_upd_t want;
       c = engine * CHANNELS_PER_ENGINE + int'(upd.slot);
       if (keep_seen) seen_upd[c].push_back(upd);
-      if (unchecked[c]) return;
+      while (exp_upd[c].size() != 0 && exp_upd_opt[c][0] && exp_upd[c][0] !== upd) begin
+        void'(exp_upd[c].pop_front());
+        void'(exp_upd_at[c].pop_front());
+        void'(exp_upd_opt[c].pop_front());
+        optional_dropped++;
+      end
       if (exp_upd[c].size() == 0) begin
         error($sformatf("unexpected update on engine %0d slot %0d: session %0d apply %0d rate %h crate %0d",
                         engine, upd.slot, upd.session, upd.apply_block, upd.code_rate, upd.carrier_rate));
@@ -732,6 +813,7 @@ package spt_lp_tb_pkg;
       end
       want = exp_upd[c].pop_front();
       note_latency(exp_upd_at[c].pop_front());
+      if (exp_upd_opt[c].pop_front()) optional_kept++;
       dumps_checked++;
       if (upd !== want)
         error($sformatf({"update of channel %0d: session %0d/%0d apply %0d/%0d code rate %h/%h ",
@@ -746,7 +828,11 @@ package spt_lp_tb_pkg;
       lp_status_t want;
       c = int'(stat.channel);
       if (keep_seen) seen_stat[c].push_back(stat);
-      if (unchecked[c]) return;
+      while (exp_stat[c].size() != 0 && exp_stat_opt[c][0] && exp_stat[c][0] !== stat) begin
+        void'(exp_stat[c].pop_front());
+        void'(exp_stat_at[c].pop_front());
+        void'(exp_stat_opt[c].pop_front());
+      end
       if (exp_stat[c].size() == 0) begin
         error($sformatf("unexpected status of channel %0d: session %0d gen %0d cn0 %0d", c,
                         stat.session, stat.gen, stat.cn0));
@@ -754,6 +840,7 @@ package spt_lp_tb_pkg;
       end
       want = exp_stat[c].pop_front();
       note_latency(exp_stat_at[c].pop_front());
+      void'(exp_stat_opt[c].pop_front());
       stats_checked++;
       if (stat !== want)
         error($sformatf({"status of channel %0d: session %0d/%0d gen %0d/%0d code lock %0b/%0b ",
@@ -768,12 +855,19 @@ package spt_lp_tb_pkg;
     function void check_rec(meas_rec_t mrec);
       int c;
       meas_rec_t want;
+      logic [15:0] loose;
       c = int'(mrec.channel);
       if (keep_seen) seen_rec[c].push_back(mrec);
       if (verbose)
         $display("[%0d] record out of channel %0d session %0d sample %h cn0 %0d flags %h", cycle, c,
                  mrec.session, mrec.sample, mrec.cn0, mrec.flags);
-      if (unchecked[c]) return;
+      while (exp_rec[c].size() != 0 && exp_rec_opt[c][0] && exp_rec[c][0].sample !== mrec.sample) begin
+        void'(exp_rec[c].pop_front());
+        void'(exp_rec_at[c].pop_front());
+        void'(exp_rec_opt[c].pop_front());
+        void'(exp_rec_loose[c].pop_front());
+        optional_dropped++;
+      end
       if (exp_rec[c].size() == 0) begin
         error($sformatf("unexpected record of channel %0d: session %0d sample %h", c, mrec.session,
                         mrec.sample));
@@ -781,6 +875,9 @@ package spt_lp_tb_pkg;
       end
       want = exp_rec[c].pop_front();
       note_latency(exp_rec_at[c].pop_front());
+      if (exp_rec_opt[c].pop_front()) optional_kept++;
+      loose = exp_rec_loose[c].pop_front();
+      want.flags = (want.flags & ~loose) | (mrec.flags & loose);
       records_checked++;
       if (mrec !== want)
         error($sformatf({"record of channel %0d: session %0d/%0d gen %0d/%0d sample %h/%h ",
@@ -799,22 +896,40 @@ package spt_lp_tb_pkg;
     function int outstanding();
       int n;
       n = 0;
-      for (int c = 0; c < MAX_CHANNELS; c++) n += exp_upd[c].size() + exp_stat[c].size() + exp_rec[c].size();
+      for (int c = 0; c < MAX_CHANNELS; c++) begin
+        foreach (exp_upd_opt[c][i]) n += int'(!exp_upd_opt[c][i]);
+        foreach (exp_stat_opt[c][i]) n += int'(!exp_stat_opt[c][i]);
+        foreach (exp_rec_opt[c][i]) n += int'(!exp_rec_opt[c][i]);
+      end
       return n;
     endfunction
 
-    // Report and forget outputs that never came
+    // Report and forget outputs that never came; optional ones count as dropped
     function void flush_outstanding();
+      int updates;
+      int statuses;
+      int records;
       for (int c = 0; c < MAX_CHANNELS; c++) begin
-        if (exp_upd[c].size() + exp_stat[c].size() + exp_rec[c].size() != 0)
+        updates = 0;
+        statuses = 0;
+        records = 0;
+        foreach (exp_upd_opt[c][i]) updates += int'(!exp_upd_opt[c][i]);
+        foreach (exp_stat_opt[c][i]) statuses += int'(!exp_stat_opt[c][i]);
+        foreach (exp_rec_opt[c][i]) records += int'(!exp_rec_opt[c][i]);
+        if (updates + statuses + records != 0)
           error($sformatf("channel %0d: %0d updates, %0d status and %0d records never came out", c,
-                          exp_upd[c].size(), exp_stat[c].size(), exp_rec[c].size()));
+                          updates, statuses, records));
+        optional_dropped += exp_upd[c].size() - updates + exp_rec[c].size() - records;
         exp_upd[c].delete();
         exp_upd_at[c].delete();
+        exp_upd_opt[c].delete();
         exp_stat[c].delete();
         exp_stat_at[c].delete();
+        exp_stat_opt[c].delete();
         exp_rec[c].delete();
         exp_rec_at[c].delete();
+        exp_rec_opt[c].delete();
+        exp_rec_loose[c].delete();
       end
     endfunction
 
@@ -834,9 +949,12 @@ package spt_lp_tb_pkg;
 
     function string summary();
       return $sformatf({"accepted %0d (dropped %0d), updates %0d, status %0d, records %0d, ",
-                        "worst accept interval %0d (%0d over limit), worst latency %0d, mismatches %0d"},
+                        "worst accept interval %0d (%0d over limit), worst latency %0d, mismatches %0d%s"},
                        accepted, dropped, dumps_checked, stats_checked, records_checked,
-                       max_interval, interval_violations, max_latency, errors);
+                       max_interval, interval_violations, max_latency, errors,
+                       optional_kept + optional_dropped == 0 ? ""
+                       : $sformatf(", outputs of records near a session event: %0d kept, %0d dropped",
+                                   optional_kept, optional_dropped));
     endfunction
   endclass
 

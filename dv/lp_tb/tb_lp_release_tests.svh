@@ -19,8 +19,6 @@
 
   // Record release as the spec gives it, kept apart from the model: one record per
   // accepted marker, in order, early ones with the side-peak flag
-  localparam int RACE_CYCLES = 400;
-
   class release_book;
     int                      window;
     byte                     kinds[$];
@@ -50,8 +48,8 @@
       session_index.push_back(index);
     endfunction
 
-    // Expected records. A marker taken less than RACE_CYCLES before a session event may still
-    // be inside the loop processor at the event; such a marker may give a record or none.
+    // Expected records. A marker taken less than race_cycles before a session event may be
+    // dropped by it, so it may give a record or none.
     function void expect_records(int c, lp_env env, bit race);
       bit held;
       logic [SAMPLE_TAG_W-1:0] held_sample;
@@ -85,7 +83,7 @@
                   index = session_index[sess];
                   if (index < env.session_at[c].size()) begin
                     distance = env.session_at[c][index] - taken;
-                    maybe = distance < RACE_CYCLES;
+                    maybe = distance < env.race_cycles;
                   end
                   break;
                 end
@@ -177,7 +175,6 @@
     int extra;
     int order;
     int flag;
-    int fields;
     int counts[string];
     if (!$value$plusargs("passes=%d", passes)) passes = 2 * scenarios.size();
     busy = $test$plusargs("busy") || $test$plusargs("race");
@@ -195,10 +192,6 @@
       if (c % CHANNELS_PER_ENGINE < CHANNELS_PER_ENGINE / 2) begin
         plan.window = tested.size() % 4;
         tested.push_back(c);
-
-        // A record taken just before a session event may or may not count, so the model can
-        // drift from the block there; only the record count is checked on these channels
-        env.unchecked[c] = race;
       end else begin
         background.push_back(c);
       end
@@ -227,7 +220,6 @@
     extra = 0;
     order = 0;
     flag = 0;
-    fields = 0;
     optional_seen = 0;
     optional_missing = 0;
     nearest_seen = -1;
@@ -324,28 +316,6 @@
             flag++;
             release_error($sformatf("%s: record %0d released early without the side-peak flag",
                                     where, n));
-          end else if (race && !books[c].optional[n]) begin
-            // Compare with the model's record but for what a dump taken just before a session event
-            // moves: the code-lock and side-peak flags, and the kappa a new session starts with
-            meas_rec_t want;
-            string key;
-            key = $sformatf("%0d:%h", c, mrec.sample);
-            if (!env.unchecked_rec.exists(key)) begin
-              fields++;
-              release_error($sformatf("%s: the model has no record of sample %h", where, mrec.sample));
-            end else begin
-              want = env.unchecked_rec[key];
-              want.flags[FLAG_CODE_LOCK] = mrec.flags[FLAG_CODE_LOCK];
-              want.flags[FLAG_SIDE_PEAK] = mrec.flags[FLAG_SIDE_PEAK];
-              want.flags[15:8] = mrec.flags[15:8];
-              if (mrec !== want) begin
-                fields++;
-                release_error($sformatf("%s: record %0d sample %h: cn0 %0d/%0d flags %h/%h lock time %0d/%0d chip %0d/%0d session %0d/%0d (seen/model, code-lock, side-peak and kappa not compared)",
-                                        where, n, mrec.sample, mrec.cn0, want.cn0, mrec.flags,
-                                        want.flags, mrec.lock_time, want.lock_time, mrec.code_chip,
-                                        want.code_chip, mrec.session, want.session));
-              end
-            end
           end
           if (books[c].optional[n]) note_optional(books[c].gap[n], 1'b1);
           n++;
@@ -371,9 +341,9 @@
     end
 
     foreach (counts[name]) $display("  scenario %s ran %0d times", name, counts[name]);
-    $display("release overwrite: %0d released after the window, %0d early (%0d before any window dump); %0d records lost, %0d extra, %0d out of order, %0d early without the side-peak flag, %0d with other fields wrong; markers taken less than %0d cycles before a session event: %0d gave a record (the nearest %0d cycles before), %0d none (the farthest %0d cycles before)",
+    $display("release overwrite: %0d released after the window, %0d early (%0d before any window dump); %0d records lost, %0d extra, %0d out of order, %0d early without the side-peak flag; markers taken less than %0d cycles before a session event: %0d gave a record (the nearest %0d cycles before), %0d none (the farthest %0d cycles before)",
              env.model.releases_window, env.model.releases_early, env.model.releases_before_dump,
-             lost, extra, order, flag, fields, RACE_CYCLES, optional_seen, nearest_seen,
+             lost, extra, order, flag, env.race_cycles, optional_seen, nearest_seen,
              optional_missing, farthest_missing);
     if (env.model.releases_early < passes || env.model.releases_window < passes)
       env.error("release overwrite: too few early or window releases");

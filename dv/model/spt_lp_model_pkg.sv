@@ -372,6 +372,9 @@ package spt_lp_model_pkg;
   //   lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec)
   // Calls act in the order they are made, and only the order of one channel's
   // calls matters. A record of a stale session or an idle channel gives no output.
+  // A record is judged against the session that stands when process() is called.
+  // The block may also drop a record taken less than 400 cycles before a session
+  // event; the testbench allows for that.
   // Records released by a session event, and any beyond the first of one
   // process call, wait in `released` in output order.
   // Record loss is left 0, because the stream unit sets it.
