@@ -46,7 +46,7 @@ module spt_lp_hold
 
   logic      [NUM_CHANNELS-1:0] held_q;
   logic      [NUM_CHANNELS-1:0] pending_q;
-  logic      [             7:0] left_q        [NUM_CHANNELS];
+  logic      [             7:0] left_q         [NUM_CHANNELS];
   logic      [NUM_CHANNELS-1:0] lock_q;
   logic      [NUM_CHANNELS-1:0] side_q;
   logic      [NUM_CHANNELS-1:0] seen_q;
@@ -54,7 +54,8 @@ module spt_lp_hold
   logic      [      ADDR_W-1:0] marker_index;
   logic      [      ADDR_W-1:0] dump_index;
   logic      [      ADDR_W-1:0] sess_index;
-  logic                         marker_held;
+  logic                         marker_release;
+  logic                         marker_keep;
   logic                         dump_held;
   logic                         dump_last;
   logic                         dump_lock_new;
@@ -83,7 +84,7 @@ module spt_lp_hold
   meas_rec_t                    direct_rec_q;
 
   // Output queue
-  meas_rec_t                    queue_q       [       DEPTH];
+  meas_rec_t                    queue_q        [       DEPTH];
   logic      [       PTR_W-1:0] write_ptr_q;
   logic      [       PTR_W-1:0] read_ptr_q;
   logic      [     LEVEL_W-1:0] level_q;
@@ -95,7 +96,11 @@ module spt_lp_hold
   assign marker_index = ADDR_W'(marker_rec.channel);
   assign dump_index = ADDR_W'(dump_channel);
   assign sess_index = ADDR_W'(sess_channel);
-  assign marker_held = held_q[marker_index];
+
+  // A marker first releases whatever its channel still holds, waiting for a window or for the
+  // release of a session event, so that no held record is overwritten
+  assign marker_release = marker_valid && (held_q[marker_index] || pending_q[marker_index]);
+  assign marker_keep = marker_valid && marker_boc && (marker_window != '0);
   assign dump_held = dump_valid && held_q[dump_index];
   assign dump_last = left_q[dump_index] == 8'd1;
   assign dump_lock_new = lock_q[dump_index] && dump_lock;
@@ -116,8 +121,7 @@ module spt_lp_hold
   // One RAM operation a cycle: retirement first, then deferred work, then session releases.
   // A session release waits while the queue holds more than one record, so that the two
   // records one marker can release always find room.
-  assign retire_op = (marker_valid && marker_boc && (marker_held || (marker_window != '0)))
-                  || (dump_held && dump_last);
+  assign retire_op = marker_release || marker_keep || (dump_held && dump_last);
   assign pending_read = !retire_op && !marker_valid && (defer_q == DEFER_NONE) && pending_any
                      && ((level_q + LEVEL_W'(read_q || direct_q)) <= PENDING_ROOM);
 
@@ -126,10 +130,10 @@ module spt_lp_hold
     ram_we    = 1'b0;
     ram_addr  = pending_pick;
     ram_wdata = marker_rec;
-    if (marker_valid && marker_boc && marker_held) begin
+    if (marker_release) begin
       ram_en   = 1'b1;
       ram_addr = marker_index;
-    end else if (marker_valid && marker_boc && (marker_window != '0)) begin
+    end else if (marker_keep) begin
       ram_en   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = marker_index;
@@ -164,8 +168,9 @@ module spt_lp_hold
       held_q    <= '0;
       pending_q <= '0;
     end else begin
-      if (marker_valid && marker_boc) begin
-        held_q[marker_index] <= marker_window != '0;
+      if (marker_valid) begin
+        held_q[marker_index]    <= marker_keep;
+        pending_q[marker_index] <= 1'b0;
       end
       if (dump_held && dump_last) begin
         held_q[dump_index] <= 1'b0;
@@ -202,20 +207,17 @@ module spt_lp_hold
       read_q   <= 1'b0;
       direct_q <= 1'b0;
     end else begin
-      defer_q <= DEFER_NONE;
-      read_q   <= (marker_valid && marker_boc && marker_held) || (dump_held && dump_last)
-               || pending_read;
-      direct_q <= (marker_valid && !marker_boc)
-               || (marker_valid && marker_boc && !marker_held && (marker_window == '0))
-               || (defer_q == DEFER_PUSH);
-      if (marker_valid && marker_boc && marker_held) begin
-        defer_q <= (marker_window == '0) ? DEFER_PUSH : DEFER_WRITE;
+      defer_q  <= DEFER_NONE;
+      read_q   <= marker_release || (dump_held && dump_last) || pending_read;
+      direct_q <= (marker_valid && !marker_release && !marker_keep) || (defer_q == DEFER_PUSH);
+      if (marker_release) begin
+        defer_q <= marker_keep ? DEFER_WRITE : DEFER_PUSH;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (marker_valid && marker_boc && marker_held) begin
+    if (marker_release) begin
       read_lock_q <= lock_q[marker_index];
       read_side_q <= 1'b1;
       read_seen_q <= seen_q[marker_index];

@@ -56,5 +56,10 @@ bind spt_lp spt_lp_chk #(
     .hold_deferred(u_retire.u_hold.defer_q != u_retire.u_hold.DEFER_NONE),
     .hold_marker(u_retire.u_hold.marker_valid),
     .hold_marker_index(u_retire.u_hold.marker_index),
+    .hold_marker_sample(u_retire.u_hold.marker_rec.sample),
+    .hold_dump(u_retire.u_hold.dump_valid),
+    .hold_push_index(u_retire.u_hold.push_rec.channel[$clog2(NUM_CHANNELS)-1:0]),
+    .hold_push_sample(u_retire.u_hold.push_rec.sample),
+    .hold_held(u_retire.u_hold.held_q),
     .hold_pending(u_retire.u_hold.pending_q)
 );
