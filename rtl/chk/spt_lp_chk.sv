@@ -81,6 +81,8 @@ module spt_lp_chk
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned FETCH_READS = NUM_COEF;
   localparam int unsigned OWED_W = 2;
+  localparam int unsigned SESSION_WINDOW = 400;
+  localparam int unsigned TIME_W = 32;
 
   logic                    dump_ready     [ MAX_ENGINES];
   logic [ NUM_ENGINES-1:0] upd_vector;
@@ -95,6 +97,11 @@ module spt_lp_chk
   logic [       SLOTS-1:0] mon_seen_q;
   logic [       SLOTS-1:0] boc_dump_q;
   logic [   CHANNEL_W-1:0] channel_q      [       SLOTS];
+
+  // Cycle of each record's transfer from its engine
+  logic [      TIME_W-1:0] now_q;
+  logic [      TIME_W-1:0] taken_at_q;
+  logic [      TIME_W-1:0] slot_taken_q   [       SLOTS];
 
   // Records owed to each channel, with the sample tags of the oldest two
   logic [      OWED_W-1:0] owed_q         [NUM_CHANNELS];
@@ -210,6 +217,12 @@ module spt_lp_chk
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |=> !rec_valid [* (REC_BEATS - 1)]);
 
 
+  // A session event is judged against every record within a bounded time of its transfer, so
+  // that a record transferred earlier always belongs to the old session
+  a_session_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire |-> now_q - slot_taken_q[retire_tag] < TIME_W'(SESSION_WINDOW));
+
   // The PCF vectors of one dump are through before the next dump starts
   a_vec_free :
   assert property (@(posedge clk) disable iff (!rst_n) in_issue && issue_dump |-> !vec_busy);
@@ -293,7 +306,19 @@ module spt_lp_chk
 
   always_ff @(posedge clk) begin
     if (in_issue) begin
-      channel_q[issue_tag] <= issue_channel;
+      channel_q[issue_tag]    <= issue_channel;
+      slot_taken_q[issue_tag] <= taken_at_q;
+    end
+    if (take) begin
+      taken_at_q <= now_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
     end
   end
 
