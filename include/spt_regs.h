@@ -166,7 +166,7 @@
 
 #define SPT_CH_AID                   0x14u
 #define SPT_CH_AID_ACCESS            SPT_ACCESS_RW
-#define SPT_CH_AID_SCALE_MASK        0x0000FFFFu
+#define SPT_CH_AID_SCALE_MASK        0x00FFFFFFu
 #define SPT_CH_AID_SCALE_SHIFT       0u
 
 #define SPT_CH_KAPPA                 0x18u
