@@ -163,7 +163,8 @@
   task automatic test_boc_release_overwrite();
     string scenarios[$] = '{"MMDDDD", "MDMDDDD", "MSMDDDDDD", "MSXMDDDDDD", "MMMDDDD",
                             "SMMDDDDDD", "MDDDDSMDDDDDD", "MSSMDDDDDD", "MPXSMDDDDDD",
-                            "MDSMDDDDDD", "MDDMMDDDD"};
+                            "MDSMDDDDDD", "MDDMMDDDD", "MMSMDDDDDD", "MMSDDDDDD",
+                            "MDMSMDDDDDD", "MMPXSMDDDDDD"};
     int tested[$];
     int background[$];
     boc_plan plans[$];
@@ -171,6 +172,8 @@
     int passes;
     bit busy;
     bit race;
+    int race_min;
+    int race_max;
     int lost;
     int extra;
     int order;
@@ -179,6 +182,9 @@
     if (!$value$plusargs("passes=%d", passes)) passes = 2 * scenarios.size();
     busy = $test$plusargs("busy") || $test$plusargs("race");
     race = $test$plusargs("race");
+
+    if (!$value$plusargs("race_min=%d", race_min)) race_min = 0;
+    if (!$value$plusargs("race_max=%d", race_max)) race_max = 200;
     boc_prepare();
     boc_open_loop = 1'b1;
 
@@ -240,9 +246,9 @@
 
       // One step of every scenario a round; short scenarios pad with dumps
       for (int s = 0; s < steps; s++) begin
-        // Let a session event follow the channel's last record by 0 to 200 cycles, while that
-        // record may still be inside the loop processor
-        if (race) env.guard_cycles = $urandom_range(0, 200);
+        // Let a session event follow the channel's last record by race_min to race_max cycles
+        // (0 to 200), while that record may still be inside the loop processor
+        if (race) env.guard_cycles = $urandom_range(race_min, race_max);
         foreach (tested[i]) begin
           int c;
           byte step;
