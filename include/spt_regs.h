@@ -40,6 +40,10 @@
 #define SPT_VERSION                  0x000u
 #define SPT_VERSION_ACCESS           SPT_ACCESS_RO
 #define SPT_VERSION_RESET            0x00010000u
+#define SPT_VERSION_MAJOR_MASK       0xFFFF0000u
+#define SPT_VERSION_MAJOR_SHIFT      16u
+#define SPT_VERSION_MINOR_MASK       0x0000FFFFu
+#define SPT_VERSION_MINOR_SHIFT      0u
 
 #define SPT_BUILD                    0x004u
 #define SPT_BUILD_ACCESS             SPT_ACCESS_RO

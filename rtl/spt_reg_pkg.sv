@@ -48,7 +48,10 @@ package spt_reg_pkg;
   localparam int unsigned GLB_RECORD_DROPS = 'h040;
   localparam int unsigned GLB_REFUSAL = 'h044;
 
-  localparam logic [31:0] DESIGN_VERSION = 32'h0001_0000;
+  // Release 1.0, major number in the upper half
+  localparam logic [15:0] VERSION_MAJOR = 16'd1;
+  localparam logic [15:0] VERSION_MINOR = 16'd0;
+  localparam logic [31:0] DESIGN_VERSION = {VERSION_MAJOR, VERSION_MINOR};
   localparam int unsigned MIN_MEAS_PERIOD = BLOCK_SAMPLES;
 
   // Register fields
