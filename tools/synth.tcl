@@ -7,7 +7,7 @@ proc fail {message} {
 
 # Collect the words
 set single {top out sdc threads paths}
-set repeated {lib macro_lib file include define param dont_use reset}
+set repeated {lib macro_lib file include define param dont_use reset stages}
 foreach key $repeated {
   set opt($key) {}
 }
@@ -79,8 +79,14 @@ foreach clock $clocks {
 }
 
 # Build the netlist
+# The stages guide the equivalence check and leave the netlist as it is.
 puts "synth.tcl: synthesizing"
-synthesize
+if {[llength $opt(stages)] > 0} {
+  file delete -force [lindex $opt(stages) end]
+  synthesize -stages [lindex $opt(stages) end]
+} else {
+  synthesize
+}
 
 # Write the netlist
 write_netlist $out/$top.v

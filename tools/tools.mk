@@ -69,3 +69,4 @@ COV_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-st
 # Formal proofs: SymbiYosys runs each task of dv/formal/*.sby (Yosys with
 # read_slang, then abc pdr).
 SBY ?= sby
+include tools/netlist.mk
