@@ -36,6 +36,9 @@ help:
 	@echo "make seeds   every test with random stimulus at N=$(N) seeds derived from its listed one; TEST_ARGS as for test"
 	@echo "make mutants deliberate one-line RTL faults run against their tests (dv/mutants)"
 	@echo "make synth   synthesis of the full-size build at the slow corner (synth-small: one engine)"
+	@echo "make synth-noopt  synthesis of the full-size build with both options removed"
+	@echo "make equiv   proof that the full-size netlist equals the RTL (equiv-routed: the routed layout units)"
+	@echo "make gate-test, gate-reset  the one-engine netlist in the simulator: $(GATE_TEST), and reset from unknown values"
 	@echo "make pnr     synthesis, place and route of each unit of PNR_UNITS ($(PNR_UNITS)) at both corners, then the figures"
 	@echo "make clean   remove $(BUILD)/"
 	@echo "Builds: default, and noopt ($(PARAMS_noopt)); lint-noopt etc. run one."
@@ -88,6 +91,29 @@ synth: check-files
 	$(SYNTH) --out $(SYN_DIR)/full
 synth-small: check-files
 	$(SYNTH) --out $(SYN_DIR)/small -GNUM_ENGINES=1
+
+# Netlist checks, outside CI: the build with both options removed, proofs of
+# the netlists against the RTL, and the one-engine netlist in the simulator
+# (tools/README.rst). The routed units are those of make pnr.
+GATE_TEST   ?= top_bpsk1_track
+EQUIV_UNITS ?= engine lp regmeas
+EQUIV_DIR   := $(BUILD)/equiv
+.PHONY: synth-noopt equiv equiv-routed gate-test gate-reset
+synth-noopt: check-files
+	$(SYNTH) --out $(SYN_DIR)/noopt $(PARAMS_noopt)
+equiv: check-files
+	$(SYNTH) --out $(SYN_DIR)/full --stages $(SYN_DIR)/full/stages
+	$(EQUIV) -f $(RTL_F) --top $(TOP) --netlist $(SYN_DIR)/full/$(TOP).v --stages $(SYN_DIR)/full/stages \
+	  --work $(EQUIV_DIR)/full
+equiv-routed: $(addprefix equiv-routed-,$(EQUIV_UNITS))
+equiv-routed-%: check-files
+	$(EQUIV_ROUTED)
+gate-test: synth-small
+	$(GATE_SIM) --netlist $(SYN_DIR)/small/$(TOP).v --out $(BUILD)/gate --filelist dv/gate/tb_gate.f \
+	  --rename $(TOP)_gate --test $(GATE_TEST)
+gate-reset: synth-small
+	$(GATE_SIM) --netlist $(SYN_DIR)/small/$(TOP).v --out $(BUILD)/gate --filelist dv/gate/tb_gate_reset.f \
+	  --top tb_gate_reset --seed 1 -GNUM_ENGINES=1
 
 # Layout unit by unit, each through synthesis and the router (syn/README.rst)
 PNR_UNITS ?= engine lp regmeas

@@ -1,0 +1,2 @@
+-f rtl/spt_models.f
+dv/gate/tb_gate_reset.sv
