@@ -172,6 +172,7 @@
     int passes;
     bit busy;
     bit race;
+    bit aligned;
     int race_min;
     int race_max;
     int lost;
@@ -182,6 +183,9 @@
     if (!$value$plusargs("passes=%d", passes)) passes = 2 * scenarios.size();
     busy = $test$plusargs("busy") || $test$plusargs("race");
     race = $test$plusargs("race");
+
+    // Every channel on the same step, so that session events come in a burst
+    aligned = $test$plusargs("aligned");
 
     if (!$value$plusargs("race_min=%d", race_min)) race_min = 0;
     if (!$value$plusargs("race_max=%d", race_max)) race_max = 200;
@@ -238,7 +242,7 @@
       foreach (tested[i]) begin
         int c;
         c = tested[i];
-        plan_of[c] = scenarios[(i + pass) % scenarios.size()];
+        plan_of[c] = scenarios[(aligned ? pass : i + pass) % scenarios.size()];
         if (plan_of[c].len() > steps) steps = plan_of[c].len();
         books[c] = new(plans[c].window);
         counts[plan_of[c]] = counts.exists(plan_of[c]) ? counts[plan_of[c]] + 1 : 1;
