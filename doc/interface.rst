@@ -353,6 +353,15 @@ Filters
    #. ``dll = dll + T(DLL_K2, D)``
    #. ``rate = CODE_NOMINAL + aid + ((dll + T(DLL_K1, D)) >>> 24)``, low 32 bits
 
+   Both sets act on the same ``w1``, ``w2`` and ``dll``, and a switch of set
+   keeps them, so an integrator that the wide set charges on the large errors
+   of pull-in has to drain under the narrow tracking gains. You should
+   therefore give the wide set no ``DLL_K2``, ``PLL_K3`` or ``FLL_K2`` (a
+   first-order DLL and a second-order PLL with first-order FLL assist) and
+   leave the higher orders to the tracking set, which starts from states that
+   already follow the signal. ``AID.SCALE`` is 24 bits wide, and the carrier
+   aiding of BPSK-R(10) needs more than 16 of them.
+
 NCO update
    The update carries the channel's slot and session, ``crate``, ``rate``, a
    code step of 0 for BPSK-R, and the apply block ``floor(E/512) + 2``, which
