@@ -234,6 +234,22 @@ class spt_chan extends spt_truth;
     return -20.0 * $log10(peak);
   endfunction
 
+  // C/N0 the monitor should read for this signal, from the synthesized amplitude, the
+  // taps and the quantizer: the filter's loss of prompt power, the signal's share of
+  // the input power behind the noise floor, and the carrier table, whose fundamental
+  // holds 41.5 of its mean power of 42
+  function real expected_cn0_db();
+    real in_band, noise;
+    in_band = 0.0;
+    foreach (front_end.taps[j])
+      foreach (front_end.taps[k])
+        in_band += front_end.taps[j] * front_end.taps[k] *
+                   replica_corr(real'(j - k) * chips_per_sample / real'(OVERSAMPLE));
+    noise = 2.0 * front_end.quant_power;
+    return real'(scn.cn0_cdb) / 100.0 - filter_loss_db() -
+           10.0 * $log10(1.0 + sig.amplitude * sig.amplitude * in_band / noise) - 10.0 * $log10(42.0 / 41.5);
+  endfunction
+
   // MON3 from the front end, the modulation and the code rate
   function void set_nbw();
     int unsigned w;

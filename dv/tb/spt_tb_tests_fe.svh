@@ -1,10 +1,15 @@
 // Front-end, C/N0 and MBOC tests
 
-// Tracking set of the C/N0 tests. The wide set pulls the code in before carrier
-// lock; after it a narrow DLL keeps the code jitter, which costs the prompt power
-// three times faster for sine-BOC(1,1) than for BPSK-R, near 0.01 chip at 35 dB-Hz.
+// Loop sets of the C/N0 tests. Code jitter costs prompt power three times faster
+// for sine-BOC(1,1) than for BPSK-R, so both DLLs are narrow: the wide one leaves
+// about 0.02 chip at 35 dB-Hz when carrier lock switches sets, and the tracking one
+// takes that out in about 30 dumps while it jitters near 0.01 chip.
+function automatic loop_gains_t gains_cn0_wide();
+  return gains(0.25, 0.025, 0.10, 0.10, 0.0);
+endfunction
+
 function automatic loop_gains_t gains_cn0();
-  return gains(0.06, 0.003, 0.0, 0.005, 0.0);
+  return gains(0.06, 0.003, 0.0, 0.03, 0.0);
 endfunction
 
 // C/N0 against the synthesized value at 35, 40 and 45 dB-Hz, and a channel with no
@@ -40,8 +45,8 @@ class spt_test_cn0 extends spt_test_boc;
         })
       $fatal(1, "scenario randomization failed");
     scn.cn0_cdb = cn0_cdb;
-    ch = code_channel(c, scn, 1023, 1023, CHIP_RATE_1, 0, 1, gains_wide(), gains_cn0());
-    if (sine_boc) ch.set_boc(1, 1, 0.1, gains_wide(), gains_cn0());
+    ch = code_channel(c, scn, 1023, 1023, CHIP_RATE_1, 0, 1, gains_cn0_wide(), gains_cn0());
+    if (sine_boc) ch.set_boc(1, 1, 0.1, gains_cn0_wide(), gains_cn0());
     ch.set_recommended_monitor();
     return ch;
   endfunction
@@ -116,10 +121,15 @@ class spt_test_cn0 extends spt_test_boc;
     if (sine_boc) report_peak();
   endtask
 
-  // Mean C/N0 of the records after lock of the channels at one level, in linear
-  // terms, against the synthesized value
+  // Mean C/N0 of the channels at one level, in linear terms, against the synthesized
+  // value. The mean takes every record from the channel's first code lock on, once
+  // settle_samples have passed, and leaves out records in recovery. A sine-BOC record
+  // can lack the code-lock flag only because its watchdog counted a side-high dump,
+  // so taking only flagged records would favour the stronger dumps. Recoveries on the
+  // main peak at 35 dB-Hz are printed, not failed: they follow from the recommended
+  // watchdog limits at this C/N0, and the main-peak invariant still holds.
   function void check_cn0(spt_chan chans[$], int unsigned cn0_cdb);
-    real sum, mean_db, want_db, loss_db;
+    real sum, mean_db, want_db, loss_db, predicted_db;
     int unsigned used, channels;
     string name;
     sum = 0.0;
@@ -129,32 +139,36 @@ class spt_test_cn0 extends spt_test_boc;
     foreach (chans[j]) begin
       spt_chan ch;
       real channel_sum, first_lock;
-      int unsigned channel_used;
+      int unsigned channel_used, recovering;
       longint start;
       ch = chans[j];
       if (ch.scn.cn0_cdb != cn0_cdb) continue;
       channels++;
       name = ch.signal_name;
       loss_db = ch.filter_loss_db();
+      predicted_db = ch.expected_cn0_db();
       start = longint'(ch.start_block) * BLOCK_SAMPLES;
       channel_sum = 0.0;
       channel_used = 0;
+      recovering = 0;
       first_lock = -1.0;
       for (int k = 0; k < env.sb.seen_rec[ch.channel].size(); k++) begin
         meas_rec_t r;
         longint s;
         r = env.sb.seen_rec[ch.channel][k];
         s = sample_of(r.sample);
-        if (!r.flags[FLAG_CODE_LOCK]) continue;
-        if (first_lock < 0.0) first_lock = real'(s - start) / 38400.0;
-        if (s - start < settle_samples) continue;
+        if (first_lock < 0.0 && r.flags[FLAG_CODE_LOCK]) first_lock = real'(s - start) / 38400.0;
+        if (first_lock < 0.0) continue;
+        if (r.flags[FLAG_RECOVERY]) recovering++;
+        if (s - start < settle_samples || r.flags[FLAG_RECOVERY]) continue;
         channel_sum += $pow(10.0, real'(r.cn0) / 2560.0);
         channel_used++;
       end
-      note($sformatf("channel %0d: %0.2f dB-Hz over %0d records after lock, code lock from %0.1f ms", ch.channel,
-                     channel_used > 0 ? 10.0 * $log10(channel_sum / real'(channel_used)) : 0.0, channel_used,
-                     first_lock));
-      check(channel_used >= 15, $sformatf("channel %0d: %0d locked records after %0d ms, want at least 15",
+      trace_errors(ch);
+      note($sformatf("channel %0d: %0.2f dB-Hz over %0d records after lock, code lock from %0.1f ms, %0d records in recovery after it, %0d with the side-peak flag",
+                     ch.channel, channel_used > 0 ? 10.0 * $log10(channel_sum / real'(channel_used)) : 0.0,
+                     channel_used, first_lock, recovering, count_flag(ch.channel, FLAG_SIDE_PEAK)));
+      check(channel_used >= 15, $sformatf("channel %0d: %0d records after lock and %0d ms, want at least 15",
                                           ch.channel, channel_used, settle_samples / 38400));
       sum += channel_sum;
       used += channel_used;
@@ -163,9 +177,9 @@ class spt_test_cn0 extends spt_test_boc;
     check(channels > 0 && used > 0, $sformatf("no locked record at %0.1f dB-Hz", want_db));
     if (used == 0) return;
     mean_db = 10.0 * $log10(sum / real'(used));
-    note($sformatf("%s at %0.1f dB-Hz: synthesized %0.2f dB-Hz, measured %0.2f dB-Hz (difference %0.2f dB) over %0d records of %0d channels; %s, whose correlation loss is %0.2f dB",
+    note($sformatf("%s at %0.1f dB-Hz: synthesized %0.2f dB-Hz, measured %0.2f dB-Hz (difference %0.2f dB) over %0d records of %0d channels; %s, whose correlation loss is %0.2f dB; %0.2f dB-Hz predicted at the monitor",
                    name, want_db, want_db, mean_db, mean_db - want_db, used, channels, env.synth.filter_str(),
-                   loss_db));
+                   loss_db, predicted_db));
     check(mean_db >= want_db - 1.0 && mean_db <= want_db + 1.0,
           $sformatf("%s: C/N0 %0.2f dB-Hz, synthesized %0.2f, limit 1 dB", name, mean_db, want_db));
   endfunction

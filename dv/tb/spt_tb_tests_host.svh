@@ -544,6 +544,7 @@ class spt_test_c_header extends spt_test;
   virtual task run();
     spt_chan_scn scn;
     spt_chan ch;
+    real expected_cn0;
     reset_dut();
     scn = new();
     if (!scn.randomize() with { fast_code == 0; pilot == 1; }) $fatal(1, "scenario randomization failed");
@@ -570,6 +571,7 @@ class spt_test_c_header extends spt_test;
     spt_c_port::values["lock_on"] = ch.cfg[CH_MON0 / 4][23:16];
     spt_c_port::values["lock_off"] = ch.cfg[CH_MON0 / 4][31:24];
     spt_c_port::values["pli_thr"] = ch.cfg[CH_MON1 / 4][15:0];
+    spt_c_port::values["nbw"] = ch.nbw;
     for (int k = 0; k < int'(NUM_COEF); k++) begin
       spt_c_port::values[$sformatf("track_mant_%0d", k)] = ch.cfg[CH_COEF_TRACK / 4 + k][15:0];
       spt_c_port::values[$sformatf("track_shift_%0d", k)] = ch.cfg[CH_COEF_TRACK / 4 + k][20:16];
@@ -588,10 +590,13 @@ class spt_test_c_header extends spt_test;
     spt_c_port::values["run_blocks"] = 110;
     spt_c_port::values["meas_first"] = 2 * BLOCK_SAMPLES + 100;
     spt_c_port::values["meas_period"] = 3 * BLOCK_SAMPLES;
-    // The noise floor is the whole input power, while the front-end filter passes 4 of
-    // the 38.4 MHz, so a C/N0 near 65 dB-Hz before the filter reads about 8 dB higher
-    spt_c_port::values["cn0_min"] = scn.cn0_cdb / 100;
-    spt_c_port::values["cn0_max"] = scn.cn0_cdb / 100 + 12;
+    // C/N0 window around the testbench's own prediction. The margin covers the
+    // estimate's log table (up to 0.26 dB a term, four terms) and tracking losses.
+    expected_cn0 = ch.expected_cn0_db();
+    spt_c_port::values["cn0_min"] = int'($floor(expected_cn0 - 2.0));
+    spt_c_port::values["cn0_max"] = int'($ceil(expected_cn0 + 1.0));
+    note($sformatf("channel %0d: %0.2f dB-Hz synthesized, %0.2f dB-Hz expected at the monitor, NBW %0d",
+                   ch.channel, real'(scn.cn0_cdb) / 100.0, expected_cn0, ch.nbw));
     for (int j = 0; j < (ch.code_len + 31) / 32; j++) spt_c_port::code.push_back(ch.sig.code_word(j));
     for (int j = 0; j < (ch.sig.sec_len + 31) / 32; j++) spt_c_port::sec.push_back(ch.sig.sec_word(j));
     env.synth.add(ch.sig);
