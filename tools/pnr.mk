@@ -38,6 +38,9 @@ pnr-%: check-files
 	@echo "== pnr $*: synthesis"
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@{ grep -v '^[[:space:]]*$$' $(RTL_F); echo syn/pnr/spt_pnr_$*.sv; } > $(PNR_DIR)/$*/files.f
+	@# Keep the sources as synthesized, for checks of the netlists against them
+	@mkdir -p $(PNR_DIR)/$*/src
+	cp --parents $$(cat $(PNR_DIR)/$*/files.f) $(call listed,$(MODELS_F)) $(PNR_DIR)/$*/src
 	$(call PNR_SYNTH,$*)
 	@echo "== pnr $*: place and route (log $(PNR_DIR)/$*/flow.log)"
 	@mkdir -p $(call pnr_results,$*)
