@@ -27,6 +27,8 @@ module spt_mon_floor
   localparam int unsigned DIAG_SLOTS = 2 * PAIRS;
   localparam int unsigned PAIR_W = DIAG_W + 9;
   localparam int unsigned PROD_W = NOISE_PRODUCT_W;
+  localparam int unsigned LOW_W = 16;
+  localparam int unsigned SUM_W = PROD_W - LOW_W;
 
   logic [   NBW_PART_W-1:0] nbw_part_1  [ NSAMP_BYTES];
   logic [       GAIN_W-1:0] gain_1;
@@ -40,7 +42,8 @@ module spt_mon_floor
   logic [       PAIR_W-1:0] pair_5      [       PAIRS];
   logic [       PROD_W-1:0] even_word;
   logic [       PROD_W-1:0] odd_word;
-  logic [       PROD_W-1:0] prod_7;
+  logic                     unused_low;
+  logic [        SUM_W-1:0] sum_7;
 
   // Scale the sample count by NBW in 8x16 parts, the power by 128 + 2 - 16
   always_ff @(posedge clk) begin
@@ -107,18 +110,22 @@ module spt_mon_floor
     end
   end
 
+  // The odd word is zero below bit 16, so those bits of the product never carry and stay out of
+  // the adder
+  assign unused_low = ^{even_word[LOW_W-1:0], odd_word[LOW_W-1:0]};
+
   spt_lp_add #(
-      .WIDTH(PROD_W)
+      .WIDTH(SUM_W)
   ) u_prod (
       .clk(clk),
-      .a  (even_word),
-      .b  (odd_word),
-      .sum(prod_7)
+      .a  (even_word[PROD_W-1:LOW_W]),
+      .b  (odd_word[PROD_W-1:LOW_W]),
+      .sum(sum_7)
   );
 
   // Take the floor
   always_ff @(posedge clk) begin
-    floor_8 <= NOISE_FLOOR_W'(prod_7 >> NOISE_FLOOR_SHIFT);
+    floor_8 <= NOISE_FLOOR_W'(sum_7 >> (NOISE_FLOOR_SHIFT - LOW_W));
   end
 
 endmodule
