@@ -29,6 +29,7 @@ function automatic spt_test make_test(string name, spt_env env);
   spt_test_loop_dyn loop_dyn;
   spt_test_cn0 cn0;
   spt_test_mboc mboc;
+  spt_test_no_signal no_signal;
   int unsigned blocks;
   if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 0;
   case (name)
@@ -171,6 +172,10 @@ function automatic spt_test make_test(string name, spt_env env);
     "mboc_tmboc": begin
       mboc = new(env, name, MBOC_TMBOC, blocks != 0 ? blocks : 240);
       return mboc;
+    end
+    "no_signal_filtered": begin
+      no_signal = new(env, name, 4.0e6, blocks != 0 ? blocks : 4000);
+      return no_signal;
     end
     "loop_bpsk1", "loop_bpsk10", "loop_boc11", "loop_boc61", "loop_boc105": begin
       loop_dyn = new(env, name);

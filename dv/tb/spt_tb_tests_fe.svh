@@ -291,3 +291,46 @@ class spt_test_mboc extends spt_test_boc;
           $sformatf("main-peak invariant checked on %0d records", env.sb.peak_checked));
   endtask
 endclass
+
+// Channels handed over with no signal through a front end, BPSK-R(1) on channel 0
+// and sine-BOC(1,1) on channel 1, at the recommended monitor settings. It repeats
+// the no-signal channel of the filtered sine-BOC C/N0 test, which is known failing
+// for its C/N0, so that a lock on noise cannot hide behind that test's failure.
+class spt_test_no_signal extends spt_test_cn0;
+  function new(spt_env env, string name, real filter_hz, int unsigned run_blocks);
+    super.new(env, name, filter_hz, 1'b0, run_blocks);
+  endfunction
+
+  virtual task run();
+    spt_chan empty[2];
+    reset_dut();
+    env.synth.set_filter(filter_hz);
+    env.model.keep_stat_log = 1'b1;
+    note($sformatf("%s, no signal, 1 ms, recommended monitor settings", env.synth.filter_str()));
+    foreach (empty[k]) begin
+      sine_boc = k == 1;
+      empty[k] = cn0_channel(k, 4500);
+      note($sformatf("channel %0d %s with no signal, NBW %0d", k, empty[k].signal_name, empty[k].nbw));
+      write_cfg(empty[k]);
+      command(empty[k].channel, OP_COMMIT);
+      load_code(empty[k]);
+    end
+    foreach (empty[k]) start_channel(empty[k], 2);
+    setup_meas(2 * BLOCK_SAMPLES + 300, meas_period_for(empty[0]));
+    env.start_intake();
+    stop_polls = 1'b0;
+    foreach (empty[k]) begin
+      polls[k] = 0;
+      polled_locks[k] = 0;
+    end
+    fork
+      poll_lock('{0, 1});
+    join_none
+    env.wait_blocks(run_blocks);
+    stop_polls = 1'b1;
+    wait fork;
+    env.drain();
+    read_channel_state('{0, 1});
+    foreach (empty[k]) check_no_signal(empty[k]);
+  endtask
+endclass
