@@ -401,7 +401,8 @@ C/N0 0 and no lock.
    Otherwise, with ``L(x) = 256 e + f`` where ``e`` is the position of the
    leading one of ``x`` and ``f`` the eight bits below it (zero-filled),
    ``q = L(sig) - L(nf) + L(38400000) - L(nsamp)`` and
-   ``cn0 = clamp((q * 771) >>> 8, 0, 65535)`` in dB-Hz times 256.
+   ``cn0 = clamp(((q * 771) >>> 8) + MON3.CN0_OFFSET, 0, 65535)`` in dB-Hz
+   times 256, with ``CN0_OFFSET`` signed.
 
 Noise-bandwidth factor
    ``power_ref`` is the mean power of the input samples, and it gives the noise
@@ -416,6 +417,15 @@ Noise-bandwidth factor
    ``MON3.NBW = round(4096 g)`` for each channel from the front end's design.
    Independent samples give ``g = 1`` (4096). Because ``r`` depends on the
    modulation, channels of one front end can need different values.
+
+   The front-end filter also removes part of the signal's own power before it
+   reaches the block, and the block cannot see that loss. ``MON3.CN0_OFFSET``
+   adds a signed correction to every C/N0 estimate (dB-Hz times 256). To
+   report C/N0 at the antenna side of the filter, you program
+   ``round(256 * 10 log10(1 / h))``, where ``h`` is the power of the prompt
+   correlation peak through the filter divided by its power without it, as
+   your front-end design gives it for the channel's modulation. Leave it 0 to
+   report C/N0 as seen at the block's input.
 
 For BPSK-R the PCF energy test, the side-peak watchdog and recovery are
 bypassed, because E2 and L2 are always zero, and code lock rests on signal
@@ -845,7 +855,7 @@ monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
    * - 0x0C
      - MON3
      - RW cfg
-     - [15:0] NBW, the noise-bandwidth factor (Q4.12).
+     - [15:0] NBW, the noise-bandwidth factor (Q4.12), [31:16] CN0_OFFSET (signed, dB-Hz times 256).
 
 Other offsets of the monitor window return SLVERR. The loop processor numbers
 the configuration words 0 to 22 for the channel window's words 0x00 to 0x58
