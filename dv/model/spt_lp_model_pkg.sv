@@ -736,7 +736,7 @@ package spt_lp_model_pkg;
       end else begin
         q = int'(log_code(longint'(sig))) - int'(log_code(nf)) + int'(log_code(CN0_SAMPLE_RATE))
             - int'(log_code(longint'(rec.nsamp)));
-        cn0_wide = (longint'(q) * CN0_SCALE) >>> 8;
+        cn0_wide = ((longint'(q) * CN0_SCALE) >>> 8) + longint'($signed(cfg[LPW_MON3][31:16]));
         if (cn0_wide < 0) cn0_wide = 0;
         if (cn0_wide > 65535) cn0_wide = 65535;
         ch.cn0 = 16'(cn0_wide);
