@@ -4,7 +4,8 @@ Design review
 The plan of Sampit-BB was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported only faults they could show with a failing case. A second reading of
-the plan and the requirements added the cases marked R. The table keeps every
+the plan and the requirements added the cases marked R, and a reading of the
+design and of the top-level runs added R-5 to R-8. The table keeps every
 case, the fix that went into the plan or the specification, and the test or
 run that covers it. "Not yet covered" means the covering test does not exist
 yet.
@@ -83,3 +84,23 @@ yet.
      - medium
      - The engine reads the update and command mailboxes at the slot's context load, after the apply block has been handed over, never at prefetch. Every update then has at least 5,000 cycles.
      - ``eng_late_mailbox``, ``eng_update_apply``, ``top_update_latency``.
+   * - R-5
+     - A sine-BOC record is held for its window dumps. While it waits for release by a session event of its channel, a new marker of that channel with a window above 0 takes the holding slot, so the held record is lost (found by reading the holding logic).
+     - high
+     - A new marker first releases the held record, with the side-peak flag set and the code-lock flag of the window dumps seen so far, and is then held itself. The specification states it, and a bound assertion checks that every accepted marker of a current session gives exactly one record.
+     - ``lp_boc_release_overwrite`` and its ``_busy``, ``_race``, ``_near`` and ``_burst`` variants, ``top_boc_release_overwrite``, the proof of ``make formal`` on the holding logic and its twin ``formal_lp_hold``.
+   * - R-6
+     - The noise floor is computed from the input power as if samples were independent. Through the 4 MHz front-end filter they are correlated, so the floor is low by the noise-bandwidth factor, C/N0 reads about 7.5 dB high, and every presence, energy, lock and recovery threshold is off by the same factor.
+     - high
+     - The host programs a noise-bandwidth factor (``MON3.NBW``) for each channel from its front end and the channel's replica, and a C/N0 offset (``MON3.CN0_OFFSET``) for the signal power that the filter removes. The specification gives both formulas.
+     - ``top_cn0_bpsk_filtered``, ``top_cn0_bpsk_unfiltered``, ``top_cn0_boc_filtered``, ``top_cn0_boc_unfiltered``, ``top_no_signal_filtered``.
+   * - R-7
+     - A second-order DLL and a third-order PLL in the wide coefficient set charge their integrators on the large errors of pull-in. Both sets share the filter states, so after the switch to the tracking set the carrier rate runs off and carrier lock is lost. A register header that gave the aiding scale 16 bits cut the BPSK-R(10) aiding to 40%, leaving the DLL integrator to carry the code Doppler.
+     - medium
+     - The specification advises a wide set without ``DLL_K2``, ``PLL_K3`` and ``FLL_K2`` and leaves the higher orders to the tracking set. The header gives the aiding scale its 24 bits.
+     - ``top_loop_bpsk1``, ``top_loop_bpsk10``, ``top_loop_boc11`` (second-order DLL and third-order PLL in the tracking set), ``top_dyn_*`` (Doppler ramps).
+   * - R-8
+     - The side-peak watchdog kept counting through a recovery sweep, where most offsets are side-high, so it tripped again right after the return unless its threshold and the wait after a session were set far above what tracking needs.
+     - medium
+     - A recovery clears the watchdog count, and the count stays 0 until tracking resumes.
+     - ``lp_model_selftest``, ``lp_pullin_recommended`` (recommended settings, 500 trials).
