@@ -22,6 +22,14 @@ BENCHES = {"dv/lp_tb/tb_lp.f": "tb_lp", "dv/tb/tb_top.f": "tb_top", "dv/eng_tb/t
 COVER_FILE = "dv/cov/spt_cov_points.sv"
 TARGET = 90.0
 
+# Units of the summary, by file name prefix; the first match wins
+UNITS = [("Sample input", ("rtl/spt_smp",)), ("Scheduler", ("rtl/spt_sch",)),
+         ("Replica", ("rtl/spt_rep",)), ("Correlator", ("rtl/spt_cor",)),
+         ("Engine wrapper", ("rtl/spt_engine",)), ("Loop processor", ("rtl/spt_lp",)),
+         ("Lock monitor", ("rtl/spt_mon",)), ("Measurements", ("rtl/spt_meas",)),
+         ("Registers", ("rtl/spt_reg",)), ("Top level", ("rtl/spt_top",)),
+         ("RAM wrapper and package", ("rtl/ram/", "rtl/spt_pkg"))]
+
 
 def rtl_file(path):
     """RTL counted for coverage: rtl/, less the checkers and the macro models."""
@@ -49,16 +57,25 @@ def read_runs(path):
 
 
 def read_leave_out(path):
-    """Files left out of the coverage builds: [(path prefix, reason)]."""
+    """Files left out of coverage builds: [(path prefix, builds, reason)].
+
+    builds is "all", or -GNAME for the builds that override parameter NAME.
+    """
     rules = []
     for num, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         fields = [f.strip() for f in line.split("|")]
-        if len(fields) != 2 or not all(fields):
-            sys.exit(f"{path}:{num}: want 'path prefix | reason': {line}")
-        rules.append((fields[0], fields[1]))
+        if len(fields) != 3 or not all(fields) or not (fields[1] == "all" or fields[1].startswith("-G")):
+            sys.exit(f"{path}:{num}: want 'path prefix | all or -GNAME | reason': {line}")
+        rules.append((fields[0], fields[1], fields[2]))
     return rules
+
+
+def leave_out_for(rules, params):
+    """Path prefixes left out of a build with these -G overrides."""
+    names = {p.split("=", 1)[0] for p in params}
+    return [(prefix, reason) for prefix, builds, reason in rules if builds == "all" or builds in names]
 
 
 def expand_list(flist, leave_out, dropped):
@@ -200,6 +217,39 @@ def merge_sources(points):
     return list(merged.values())
 
 
+def read_holes(path):
+    """Cover bins allowed to stay unhit: name -> reason."""
+    holes = {}
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [f.strip() for f in line.split("|")]
+        if len(fields) != 2 or not all(fields):
+            sys.exit(f"{path}:{num}: want 'cover bin | reason and the test that could fill it': {line}")
+        holes[fields[0]] = fields[1]
+    return holes
+
+
+def cover_points(points):
+    """Cover properties and covergroup bins of the cover file: [(name, hits)], in file order."""
+    found = collections.OrderedDict()
+    for p in sorted(points, key=lambda p: (int(p.get("l", 0)), p.get("h", ""))):
+        if p.get("f") != COVER_FILE:
+            continue
+        if p.get("t") == "covergroup":
+            name = p.get("h", "?")
+        elif p.get("t") not in ("line", "branch"):
+            name = p.get("o", "?")
+        else:
+            continue
+        found[name] = found.get(name, 0) + p["count"]
+    return list(found.items())
+
+
+def unit_of(path):
+    return next((name for name, prefixes in UNITS if path.startswith(prefixes)), "Other")
+
+
 def read_exclusions(path):
     """Exclusions: (file, text on the line, reason), each with a reason."""
     rules = []
@@ -245,6 +295,7 @@ def main():
     ap.add_argument("--timeout", type=float, default=900, help="seconds a build or a test")
     ap.add_argument("--list", default="dv/tests/tests.list", type=Path)
     ap.add_argument("--known", default="dv/tests/known_failing.list", type=Path)
+    ap.add_argument("names", nargs="*", help="run only these tests (the figures then cover them alone)")
     opt = ap.parse_args()
     start = time.monotonic()
 
@@ -256,13 +307,18 @@ def main():
 
     # Pick the tests of the three testbenches
     tests = [(n, a) for n, a in run_tests.load_tests(ROOT / opt.list) if a[0] in BENCHES]
+    if opt.names:
+        unknown = set(opt.names) - {n for n, _ in tests}
+        if unknown:
+            sys.exit(f"run_cov: not tests of the three benches: {' '.join(sorted(unknown))}")
+        tests = [(n, a) for n, a in tests if n in opt.names]
     if not tests:
         sys.exit(f"run_cov: no tests of {', '.join(BENCHES)} in {opt.list}")
     known_path = ROOT / opt.known
     known = ({f[0]: " ".join(f[1:]) for _, f in run_tests.read_list(known_path, 1)}
              if known_path.exists() else {})
     runs = read_runs(HERE / "runs.txt")
-    unknown = set(runs) - {n for n, _ in tests}
+    unknown = set(runs) - {n for n, _ in run_tests.load_tests(ROOT / opt.list)}
     if unknown:
         sys.exit(f"run_cov: dv/cov/runs.txt names tests not in {opt.list}: {' '.join(sorted(unknown))}")
 
@@ -283,12 +339,14 @@ def main():
 
     # Build, then run each test once its build is done
     leave_out = read_leave_out(HERE / "leave_out.txt")
-    for prefix, reason in leave_out:
-        log(f"run_cov: builds leave out {prefix} ({reason})")
     (out / "lists").mkdir(exist_ok=True)
-    for flist, top in BENCHES.items():
+    for key, (flist, top, params) in builds.items():
         dropped = set()
-        (out / "lists" / f"{top}.f").write_text("\n".join(expand_list(flist, leave_out, dropped)) + "\n")
+        rules = leave_out_for(leave_out, params)
+        (out / "lists" / f"{key}.f").write_text("\n".join(expand_list(flist, rules, dropped)) + "\n")
+        if dropped:
+            log(f"run_cov: build {top} {' '.join(params) or '(defaults)'} leaves out {' '.join(sorted(dropped))}"
+                f" ({'; '.join(r for _, r in rules)})")
     build_cmd = shlex.split(opt.build)
     # Run half as many builds as jobs, four compilers each, the top-level testbench first
     at_once = max(1, min(len(builds), opt.jobs // 2))
@@ -300,7 +358,7 @@ def main():
     def build(key):
         flist, top, params = builds[key]
         cmd = build_cmd + ["-j", str(build_jobs), "--top-module", top, "-Mdir", str(out / "obj" / key),
-                           "-f", str((out / "lists" / f"{top}.f").relative_to(ROOT)), COVER_FILE] + params
+                           "-f", str((out / "lists" / f"{key}.f").relative_to(ROOT)), COVER_FILE] + params
         code, secs = run_logged(cmd, out / "logs" / f"build_{key}.log", opt.timeout)
         binary = out / "obj" / key / f"V{top}"
         ok = code == 0 and binary.exists()
@@ -378,9 +436,11 @@ def main():
         row[base] += p["count"] > 0
     lines = [f"{'file':<28} {'lines':>14} {'branches':>16}"]
     total = [0, 0, 0, 0]
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
     for f in sorted(table):
         row = table[f]
         total = [a + b for a, b in zip(total, row)]
+        units[unit_of(f)] = [a + b for a, b in zip(units[unit_of(f)], row)]
         lines.append(f"{f[4:]:<28} {row[0]:>5}/{row[1]:<5} {percent(row[0], row[1]):5.1f}%"
                      f" {row[2]:>5}/{row[3]:<5} {percent(row[2], row[3]):5.1f}%")
     line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
@@ -388,18 +448,47 @@ def main():
                  f" {total[2]:>5}/{total[3]:<5} {branch_pct:5.1f}%")
     lines.append(f"excluded points: {sum(used.values())} ({len(rules)} exclusions)")
 
-    # Report the cover points
-    covers = merge_sources([p for p in points if p.get("f") == COVER_FILE and p.get("t") not in ("line", "branch")])
+    # Report each unit and name those below the target
     lines.append("")
-    lines.append(f"{'cover point':<28} {'hits':>10}")
-    missed = []
-    for p in sorted(covers, key=lambda p: int(p["l"])):
-        name = p.get("o", "?")
-        lines.append(f"{name:<28} {p['count']:>10}")
-        if p["count"] == 0:
-            missed.append(name)
+    lines.append(f"{'unit':<28} {'lines':>14} {'branches':>16}")
+    order = [name for name, _ in UNITS] + ["Other"]
+    for name in sorted(units, key=order.index):
+        row = units[name]
+        low = " below target" if min(percent(row[0], row[1]), percent(row[2], row[3])) < TARGET else ""
+        lines.append(f"{name:<28} {row[0]:>5}/{row[1]:<5} {percent(row[0], row[1]):5.1f}%"
+                     f" {row[2]:>5}/{row[3]:<5} {percent(row[2], row[3]):5.1f}%{low}")
+
+    # Report the cover points; a bin never hit must be a listed hole
+    holes = read_holes(HERE / "holes.txt")
+    covers = cover_points(points)
+    lines.append("")
+    lines.append(f"{'cover point':<64} {'hits':>10}")
+    unlisted, listed = [], []
+    for name, hits in covers:
+        mark = ""
+        if hits == 0:
+            mark = "  HOLE (listed)" if name in holes else "  HOLE (not listed)"
+            (listed if name in holes else unlisted).append(name)
+        elif name in holes:
+            mark = "  hit, listed as a hole: take it off dv/cov/holes.txt"
+        lines.append(f"{name:<64} {hits:>10}{mark}")
+    hit = sum(1 for _, hits in covers if hits)
+    lines.append(f"cover points: {hit} of {len(covers)} hit, {len(listed)} listed holes,"
+                 f" {len(unlisted)} unlisted holes")
+    if listed:
+        lines.append("")
+        lines.append("listed holes:")
+        lines += [f"  {name}: {holes[name]}" for name in listed]
+    stale = sorted(set(holes) - {name for name, _ in covers})
+    for name in stale:
+        lines.append(f"note: dv/cov/holes.txt names {name}, which is not a cover point")
     if not covers:
         failures.append("no cover points in the coverage data")
+    declared = re.findall(r"^\s*covergroup\s+(\w+)", (ROOT / COVER_FILE).read_text(), re.M)
+    for group in declared:
+        if not any(name.startswith(group + ".") for name, _ in covers):
+            lines.append(f"covergroup {group}: no data (no instance ran)")
+            failures.append(f"covergroup {group} of {COVER_FILE} has no data")
     report = "\n".join(lines) + "\n"
     (out / "summary.txt").write_text(report)
     log(report)
@@ -408,8 +497,8 @@ def main():
         failures.append(f"line coverage {line_pct:.1f}% is below {TARGET:.0f}%")
     if branch_pct < TARGET:
         failures.append(f"branch coverage {branch_pct:.1f}% is below {TARGET:.0f}%")
-    for name in missed:
-        failures.append(f"cover point {name} never hit")
+    for name in unlisted:
+        failures.append(f"cover point {name} never hit and not listed in dv/cov/holes.txt")
     return report_end(failures, start)
 
 
