@@ -10,3 +10,5 @@ rtl/chk/spt_smp_chk.sv
 rtl/chk/spt_top_bind.sv
 rtl/chk/spt_lp_chk.sv
 rtl/chk/spt_lp_bind.sv
+rtl/chk/spt_lp_hold_chk.sv
+rtl/chk/spt_lp_hold_bind.sv

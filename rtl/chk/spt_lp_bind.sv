@@ -5,9 +5,7 @@ bind spt_lp spt_lp_chk #(
     .MAX_ENGINES    (MAX_ENGINES),
     .RECORD_INTERVAL(RECORD_INTERVAL),
     .SLOTS          (SLOTS),
-    .TAG_W          (TAG_W),
-    .NUM_CHANNELS   (NUM_CHANNELS),
-    .HOLD_DEPTH     (4)
+    .TAG_W          (TAG_W)
 ) u_lp_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -43,23 +41,9 @@ bind spt_lp spt_lp_chk #(
     .retire(retire),
     .retire_marker(retire_marker),
     .retire_killed(retire_killed),
-    .retire_boc(retire_boc),
     .retire_tag(retire_tag),
     .retire_engine(retire_rec.channel[spt_pkg::CHANNEL_W-1:spt_pkg::SLOT_W]),
     .upd_valid(upd_valid),
     .stat_valid(stat_valid),
-    .rec_valid(rec.valid),
-    .hold_push(u_retire.u_hold.push),
-    .hold_pop(u_retire.u_hold.pop),
-    .hold_level(u_retire.u_hold.level_q),
-    .hold_retire_op(u_retire.u_hold.retire_op),
-    .hold_deferred(u_retire.u_hold.defer_q != u_retire.u_hold.DEFER_NONE),
-    .hold_marker(u_retire.u_hold.marker_valid),
-    .hold_marker_index(u_retire.u_hold.marker_index),
-    .hold_marker_sample(u_retire.u_hold.marker_rec.sample),
-    .hold_dump(u_retire.u_hold.dump_valid),
-    .hold_push_index(u_retire.u_hold.push_rec.channel[$clog2(NUM_CHANNELS)-1:0]),
-    .hold_push_sample(u_retire.u_hold.push_rec.sample),
-    .hold_held(u_retire.u_hold.held_q),
-    .hold_pending(u_retire.u_hold.pending_q)
+    .rec_valid(rec.valid)
 );

@@ -7,9 +7,7 @@ module spt_lp_chk
     parameter int unsigned MAX_ENGINES     = 8,
     parameter int unsigned RECORD_INTERVAL = 16,
     parameter int unsigned SLOTS           = 8,
-    parameter int unsigned TAG_W           = 3,
-    parameter int unsigned NUM_CHANNELS    = 64,
-    parameter int unsigned HOLD_DEPTH      = 4
+    parameter int unsigned TAG_W           = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,58 +53,36 @@ module spt_lp_chk
     input logic                        retire,
     input logic                        retire_marker,
     input logic                        retire_killed,
-    input logic                        retire_boc,
     input logic [           TAG_W-1:0] retire_tag,
     input logic [CHANNEL_W-SLOT_W-1:0] retire_engine,
     input logic                        upd_valid    [NUM_ENGINES],
     input logic                        stat_valid,
-    input logic                        rec_valid,
-
-    // record release
-    input logic                            hold_push,
-    input logic                            hold_pop,
-    input logic [    $clog2(HOLD_DEPTH):0] hold_level,
-    input logic                            hold_retire_op,
-    input logic                            hold_deferred,
-    input logic                            hold_marker,
-    input logic [$clog2(NUM_CHANNELS)-1:0] hold_marker_index,
-    input logic [        SAMPLE_TAG_W-1:0] hold_marker_sample,
-    input logic                            hold_dump,
-    input logic [$clog2(NUM_CHANNELS)-1:0] hold_push_index,
-    input logic [        SAMPLE_TAG_W-1:0] hold_push_sample,
-    input logic [        NUM_CHANNELS-1:0] hold_held,
-    input logic [        NUM_CHANNELS-1:0] hold_pending
+    input logic                        rec_valid
 );
 
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned FETCH_READS = NUM_COEF;
-  localparam int unsigned OWED_W = 2;
   localparam int unsigned SESSION_WINDOW = 400;
   localparam int unsigned TIME_W = 32;
 
-  logic                    dump_ready     [ MAX_ENGINES];
-  logic [ NUM_ENGINES-1:0] upd_vector;
-  logic                    in_waiting;
-  logic [     COUNT_W-1:0] since_issue_q;
-  logic [     COUNT_W-1:0] stolen_q;
-  logic                    issued_once_q;
-  logic [     COUNT_W-1:0] fetch_cycles_q;
-  logic [     COUNT_W-1:0] fetch_writes_q;
-  logic [       SLOTS-1:0] live_q;
-  logic [       SLOTS-1:0] disc_seen_q;
-  logic [       SLOTS-1:0] mon_seen_q;
-  logic [       SLOTS-1:0] boc_dump_q;
-  logic [   CHANNEL_W-1:0] channel_q      [       SLOTS];
+  logic                   dump_ready     [MAX_ENGINES];
+  logic [NUM_ENGINES-1:0] upd_vector;
+  logic                   in_waiting;
+  logic [    COUNT_W-1:0] since_issue_q;
+  logic [    COUNT_W-1:0] stolen_q;
+  logic                   issued_once_q;
+  logic [    COUNT_W-1:0] fetch_cycles_q;
+  logic [    COUNT_W-1:0] fetch_writes_q;
+  logic [      SLOTS-1:0] live_q;
+  logic [      SLOTS-1:0] disc_seen_q;
+  logic [      SLOTS-1:0] mon_seen_q;
+  logic [      SLOTS-1:0] boc_dump_q;
+  logic [  CHANNEL_W-1:0] channel_q      [      SLOTS];
 
   // Cycle of each record's transfer from its engine
-  logic [      TIME_W-1:0] now_q;
-  logic [      TIME_W-1:0] taken_at_q;
-  logic [      TIME_W-1:0] slot_taken_q   [       SLOTS];
-
-  // Records owed to each channel, with the sample tags of the oldest two
-  logic [      OWED_W-1:0] owed_q         [NUM_CHANNELS];
-  logic [SAMPLE_TAG_W-1:0] oldest_q       [NUM_CHANNELS];
-  logic [SAMPLE_TAG_W-1:0] newest_q       [NUM_CHANNELS];
+  logic [     TIME_W-1:0] now_q;
+  logic [     TIME_W-1:0] taken_at_q;
+  logic [     TIME_W-1:0] slot_taken_q   [      SLOTS];
 
   for (genvar e = 0; e < MAX_ENGINES; e++) begin : g_ready
     assign dump_ready[e] = grant_valid && (grant_engine == (CHANNEL_W - SLOT_W)'(e));
@@ -202,17 +178,11 @@ module spt_lp_chk
       && upd_vector[$past(
       retire_engine
   )]);
-  a_marker_output :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    retire && retire_marker && !retire_killed && !retire_boc |=> hold_push);
-  // The record queue may send an older record in the cycle after, so a killed marker is judged
-  // where it would enter the release unit
+  // The record queue may send an older record in the cycle after, so only the update and status
+  // of a killed record are judged here
   a_killed_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
     retire && retire_killed |=> !stat_valid && (upd_vector == '0));
-  a_killed_unheld :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    retire && retire_killed |-> !hold_marker && !hold_dump);
   a_rec_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |=> !rec_valid [* (REC_BEATS - 1)]);
 
@@ -239,39 +209,6 @@ module spt_lp_chk
   a_no_lock_in_recovery :
   assert property (@(posedge clk) disable iff (!rst_n)
     mon_dump_answer && mon_rsp_hold |-> !mon_rsp_code_lock);
-
-  // The record queue never overflows, the RAM port serves one operation a cycle
-  a_hold_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hold_push && !hold_pop |-> hold_level < ($clog2(
-      HOLD_DEPTH
-  ) + 1)'(HOLD_DEPTH));
-  a_hold_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hold_retire_op && hold_deferred));
-  a_hold_held_or_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) (hold_held & hold_pending) == '0);
-
-  // Every accepted marker gives exactly one record, in marker order. A pushed record is the oldest
-  // one owed to its channel, so no held record is overwritten or sent twice, and a record owed to
-  // a channel that neither holds it nor waits for a session release is pushed at once.
-  a_hold_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hold_push |-> (owed_q[hold_push_index] != '0)
-      && (hold_push_sample == oldest_q[hold_push_index]));
-
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_owed
-    logic kept;
-    logic pushed;
-    assign kept   = hold_held[c] || hold_pending[c];
-    assign pushed = hold_push && (hold_push_index == $clog2(NUM_CHANNELS)'(c));
-
-    a_owed_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) owed_q[c] <= OWED_W'(2));
-    a_kept_owed :
-    assert property (@(posedge clk) disable iff (!rst_n) kept |-> owed_q[c] != '0);
-    a_owed_kept :
-    assert property (@(posedge clk) disable iff (!rst_n) owed_q[c] > OWED_W'(kept) |-> pushed);
-  end
 
   // Count cycles since the last issue and RAM cycles that writes took
   always_ff @(posedge clk) begin
@@ -319,36 +256,6 @@ module spt_lp_chk
       now_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
-    end
-  end
-
-  // Count a record owed at each accepted marker and one paid at each push
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        owed_q[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        automatic logic [OWED_W-1:0] owed = owed_q[c];
-        automatic logic [SAMPLE_TAG_W-1:0] oldest = oldest_q[c];
-        automatic logic [SAMPLE_TAG_W-1:0] newest = newest_q[c];
-        if (hold_push && (hold_push_index == $clog2(NUM_CHANNELS)'(c))) begin
-          oldest = newest;
-          owed   = owed - 1'b1;
-        end
-        if (hold_marker && (hold_marker_index == $clog2(NUM_CHANNELS)'(c))) begin
-          if (owed == '0) begin
-            oldest = hold_marker_sample;
-          end else begin
-            newest = hold_marker_sample;
-          end
-          owed = owed + 1'b1;
-        end
-        owed_q[c]   <= owed;
-        oldest_q[c] <= oldest;
-        newest_q[c] <= newest;
-      end
     end
   end
 
