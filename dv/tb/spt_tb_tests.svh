@@ -29,6 +29,8 @@ function automatic spt_test make_test(string name, spt_env env);
   spt_test_loop_dyn loop_dyn;
   spt_test_cn0 cn0;
   spt_test_mboc mboc;
+  spt_test_boc_release_overwrite release_overwrite;
+  spt_test_boc_pilot_recovery pilot_recovery;
   spt_test_no_signal no_signal;
   int unsigned blocks;
   if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 0;
@@ -132,6 +134,14 @@ function automatic spt_test make_test(string name, spt_env env);
     "boc_far_handover": begin
       far_handover = new(env, name);
       return far_handover;
+    end
+    "boc_release_overwrite": begin
+      release_overwrite = new(env, name);
+      return release_overwrite;
+    end
+    "boc_pilot_recovery": begin
+      pilot_recovery = new(env, name);
+      return pilot_recovery;
     end
     "boc_repeat_recovery": begin
       repeat_recovery = new(env, name);
