@@ -82,6 +82,65 @@ def plain_lines(path):
     return found
 
 
+def port_directions(path):
+    """Signal ports of a DEF file and their directions."""
+    if not path.is_file():
+        raise ReportError(f"missing layout {path}")
+    ports, inside = {}, False
+    with open(path) as handle:
+        for num, line in enumerate(handle, 1):
+            if line.startswith("PINS "):
+                inside = True
+            elif line.startswith("END PINS"):
+                break
+            elif inside and line.lstrip().startswith("- "):
+                match = re.match(r"\s*- (\S+) \+ NET \S+ .*\+ DIRECTION (\w+) \+ USE (\w+)", line)
+                if not match:
+                    raise ReportError(f"{path}:{num}: cannot read '{line.strip()}'")
+                if match.group(3) not in ("POWER", "GROUND"):
+                    ports[match.group(1)] = match.group(2)
+    if not ports:
+        raise ReportError(f"{path}: no signal port in its PINS section")
+    return ports
+
+
+def port_delays(path):
+    """Clock ports, and the min and max port delays of a written SDC file."""
+    if not path.is_file():
+        raise ReportError(f"missing constraints {path}")
+    clocks, delays = set(), {}
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if not words or words[0] not in ("create_clock", "set_input_delay", "set_output_delay"):
+            continue
+        match = re.search(r"\[get_ports (\{[^}]*\}|[^\s\]]+)\]$", line.strip())
+        if not match:
+            raise ReportError(f"{path}:{num}: cannot read '{line}'")
+        names = match.group(1).strip("{}").split()
+        if words[0] == "create_clock":
+            clocks.update(names)
+            continue
+        sides = [side for side in ("min", "max") if f"-{side}" in words] or ["min", "max"]
+        for name in names:
+            for side in sides:
+                delays.setdefault((words[0], name), set()).add(side)
+    return clocks, delays
+
+
+def unconstrained_ports(results):
+    """Ports without both a min and a max delay, the clock port aside."""
+    ports = port_directions(results / "6_final.def")
+    clocks, delays = port_delays(results / "6_final.sdc")
+    missing = []
+    for name, direction in sorted(ports.items()):
+        if name in clocks:
+            continue
+        command = {"INPUT": "set_input_delay", "OUTPUT": "set_output_delay"}.get(direction)
+        if command is None or delays.get((command, name), set()) != {"min", "max"}:
+            missing.append(name)
+    return len(ports), missing
+
+
 def read_unit(unit_dir):
     unit = unit_dir.name
     design = f"spt_pnr_{unit}"
@@ -107,7 +166,10 @@ def read_unit(unit_dir):
         raise ReportError(f"{path}: no line 'seconds NUMBER'")
     result["seconds"] = int(run["seconds"])
 
-    netlist = unit_dir / "flow" / "results" / "asap7" / design / "base" / "6_final.v"
+    results = unit_dir / "flow" / "results" / "asap7" / design / "base"
+    result["ports"], result["open_ports"] = unconstrained_ports(results)
+
+    netlist = results / "6_final.v"
     if not netlist.is_file():
         raise ReportError(f"missing routed netlist {netlist}")
     result["netlist"] = netlist
@@ -125,6 +187,9 @@ def misses(result):
         found.append(f"{result['unrouted']} unrouted nets")
     if result["drc"]:
         found.append(f"{result['drc']} router DRC violations")
+    if result["open_ports"]:
+        found.append(f"{len(result['open_ports'])} ports without a min and a max delay "
+                     f"(first {result['open_ports'][0]})")
     return found
 
 
@@ -146,7 +211,7 @@ def main():
     for corner in CORNERS:
         head += [f"setup WNS {corner}", f"setup TNS {corner}", f"hold WNS {corner}",
                  f"hold TNS {corner}"]
-    head += ["area um2", "util", "unrouted", "DRC", "time s"]
+    head += ["area um2", "util", "unrouted", "DRC", "open ports", "time s"]
     rows = []
     for result in results:
         row = [result["unit"]]
@@ -155,7 +220,8 @@ def main():
                 row += [f"{result[f'{check} {corner} wns']:.1f}",
                         f"{result[f'{check} {corner} tns']:.1f}"]
         row += [f"{result['cell_area']:.0f}", f"{100 * result['utilization']:.1f}%",
-                str(result["unrouted"]), str(result["drc"]), str(result["seconds"])]
+                str(result["unrouted"]), str(result["drc"]),
+                f"{len(result['open_ports'])}/{result['ports']}", str(result["seconds"])]
         rows.append(row)
     widths = [max(len(row[i]) for row in [head] + rows) for i in range(len(head))]
     print("Times in ps; WNS and TNS are 0 where every path meets.")
