@@ -86,9 +86,9 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
     check(found, $sformatf("channel %0d: no held record in %0d late windows", c, blocks));
   endtask
 
-  // START right behind the channel's last dump-bus record of a block, so that
-  // the session event meets that record inside the loop processor
-  task race_start(int unsigned c, bit want_marker, int unsigned tries, output bit done);
+  // START a number of cycles behind the channel's last dump-bus record of a
+  // block, so that the session event meets that record inside the loop processor
+  task race_start(int unsigned c, bit want_marker, int unsigned delay, int unsigned tries, output bit done);
     spt_chan ch;
     ch = chan_of(c);
     done = 1'b0;
@@ -105,9 +105,10 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
       n = env.model.exp_dump[c].size();
       if (n == 0 || (env.model.exp_dump[c][n - 1].kind == REC_MARKER) != want_marker) continue;
       while (env.model.exp_dump[c].size() != 0) @(posedge env.vif.clk);
+      env.wait_cycles(delay);
       issue(c, OP_START);
-      note($sformatf("channel %0d: START for block %0d %0d cycles after its last %s on dump_bus", c, fill + 2,
-                     env.cycle - env.sb.seen_cycles[c][$], want_marker ? "marker" : "dump"));
+      note($sformatf("channel %0d: START for block %0d issued %0d cycles after its last %s on dump_bus", c,
+                     fill + 2, events[c][$].cycle - env.sb.seen_cycles[c][$], want_marker ? "marker" : "dump"));
       done = 1'b1;
     end
   endtask
@@ -184,13 +185,18 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
     end
     env.wait_blocks(30);
 
-    // START right behind a dump and right behind a marker, on every channel
+    // START behind a dump and behind a marker on every channel, at once, well
+    // inside the 400 cycles, near their end, and once past them
     foreach (ids[k]) begin
       bit done;
-      race_start(ids[k], 1'b0, 12, done);
+      int unsigned dump_delay[3];
+      int unsigned marker_delay[3];
+      dump_delay = '{0, 300, 450};
+      marker_delay = '{150, 0, 330};
+      race_start(ids[k], 1'b0, dump_delay[k], 12, done);
       if (done) races_on_dump++;
       env.wait_blocks(6);
-      race_start(ids[k], 1'b1, 12, done);
+      race_start(ids[k], 1'b1, marker_delay[k], 12, done);
       if (done) races_on_marker++;
       env.wait_blocks(6);
     end
