@@ -27,6 +27,9 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
   int unsigned          races_on_dump;
   int unsigned          races_on_marker;
   int unsigned          stale_markers;
+  int unsigned          opening_markers;
+  longint               meas_first;
+  longint               meas_period;
 
   function new(spt_env env, string name);
     super.new(env, name);
@@ -38,6 +41,7 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
     races_on_dump = 0;
     races_on_marker = 0;
     stale_markers = 0;
+    opening_markers = 0;
   endfunction
 
   // START or STOP, with the session the test expects it to open
@@ -86,6 +90,37 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
     check(found, $sformatf("channel %0d: no held record in %0d late windows", c, blocks));
   endtask
 
+  // A start block holding a measurement sample well before the channel's first
+  // dump, so that the new session opens with a marker; 0 if none
+  function int unsigned opening_block(spt_chan ch, int unsigned from, int unsigned to);
+    for (int unsigned b = from; b <= to; b++) begin
+      longint first, k, sample;
+      first = longint'(b) * BLOCK_SAMPLES;
+      k = (first - meas_first + meas_period - 1) / meas_period;
+      sample = meas_first + k * meas_period;
+      if (sample >= first + BLOCK_SAMPLES) continue;
+      if (ch.next_boundary(first) > sample + 64) return b;
+    end
+    return 0;
+  endfunction
+
+  // START while the channel holds a record, for a start block at least four
+  // blocks ahead whose measurement sample comes before the first dump
+  task restart_held(int unsigned c);
+    bit found;
+    int unsigned fill, start;
+    wait_held(c, 20, found);
+    if (!found) return;
+    fill = env.model.fill_block();
+    start = opening_block(chan_of(c), fill + 4, fill + 40);
+    check(start != 0, $sformatf("channel %0d: no start block after %0d opens with a marker", c, fill + 4));
+    if (start == 0) start = fill + 4;
+    chan_of(c).handover(start);
+    write_handover(chan_of(c));
+    issue(c, OP_START);
+    note($sformatf("channel %0d: START for block %0d while a record is held, in block %0d", c, start, fill));
+  endtask
+
   // START a number of cycles behind the channel's last dump-bus record of a
   // block, so that the session event meets that record inside the loop processor
   task race_start(int unsigned c, bit want_marker, int unsigned delay, int unsigned tries, output bit done);
@@ -116,7 +151,6 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
   virtual task run();
     int unsigned ids[3];
     bit found;
-    longint unsigned period;
     reset_dut();
     note(env.synth.filter_str());
     env.model.keep_stat_log = 1'b1;
@@ -149,8 +183,9 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
     end
 
     // A period under one integration (2,365 samples), so markers overtake held records
-    period = 3 * BLOCK_SAMPLES + 77;
-    setup_meas(2 * BLOCK_SAMPLES + 300, int'(period));
+    meas_first = 2 * BLOCK_SAMPLES + 300;
+    meas_period = 3 * BLOCK_SAMPLES + 77;
+    setup_meas(meas_first, int'(meas_period));
     env.sb.start_watch();
     fork
       forever begin
@@ -173,16 +208,14 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
     write_handover(chan_of(4));
     issue(4, OP_START);
 
-    // START of the running WINDOW 2 channel while it holds a record, four blocks
-    // ahead, so that records of the old session are still made and must be dropped
+    // START of running channels while they hold a record. The old session runs
+    // on for four blocks or more, and its records must be dropped.
     env.wait_blocks(8);
-    wait_held(2, 20, found);
-    if (found) begin
-      chan_of(2).handover(env.model.fill_block() + 4);
-      write_handover(chan_of(2));
-      issue(2, OP_START);
-      note("channel 2: START four blocks ahead while a record is held");
-    end
+    restart_held(2);
+    env.wait_blocks(16);
+    restart_held(4);
+    env.wait_blocks(8);
+    restart_held(1);
     env.wait_blocks(30);
 
     // START behind a dump and behind a marker on every channel, at once, well
@@ -219,9 +252,12 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
     check(releases.exists("by STOP"), "no record released by STOP");
     check(releases.exists("by START"), "no record released by START");
     check(stale_markers > 0, "no marker of an old session after a START");
+    check(opening_markers >= 2, $sformatf("%0d sessions opened with a marker right after START released a held record, want at least 2",
+                                          opening_markers));
     check(races_on_dump == 3 && races_on_marker == 3,
           $sformatf("%0d START right behind a dump and %0d behind a marker, want 3 and 3", races_on_dump,
                     races_on_marker));
+    note($sformatf("%0d sessions opened with a marker after START released a held record", opening_markers));
     note($sformatf("%0d markers of old sessions, %0d session events, %0d records within %0d cycles of one: %0d optional outputs kept, %0d dropped",
                    stale_markers, env.sb.session_events, env.sb.races, env.sb.race_cycles, env.sb.optional_kept,
                    env.sb.optional_dropped));
@@ -240,7 +276,7 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
   function void check_releases(spt_chan ch, int unsigned window);
     int unsigned c, stat_index, event_index, seen_index, dropped_optional;
     logic [SESSION_W-1:0] session;
-    bit running, lock_now, held;
+    bit running, lock_now, held, opening;
     release_t hold;
     release_t want[$];
     logic [SAMPLE_TAG_W-1:0] last_sample;
@@ -249,6 +285,7 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
     running = 1'b0;
     lock_now = 1'b0;
     held = 1'b0;
+    opening = 1'b0;
     stat_index = 0;
     event_index = 0;
     for (int k = 0; k <= env.sb.seen_recs[c].size(); k++) begin
@@ -264,6 +301,9 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
           hold.how = events[c][event_index].running ? "by START" : "by STOP";
           want.push_back(hold);
           held = 1'b0;
+          opening = events[c][event_index].running;
+        end else begin
+          opening = 1'b0;
         end
         session = events[c][event_index].session;
         running = events[c][event_index].running;
@@ -276,6 +316,8 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
         if (rec.kind == REC_MARKER) stale_markers++;
         continue;
       end
+      if (opening && rec.kind == REC_MARKER) opening_markers++;
+      opening = 1'b0;
 
       // Accepted dump: the model's lock after it, and the held record's window
       if (rec.kind == REC_DUMP) begin
