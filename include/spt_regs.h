@@ -311,6 +311,8 @@
 #define SPT_MON_MON3_ACCESS          SPT_ACCESS_RW
 #define SPT_MON_MON3_NBW_MASK        0x0000FFFFu
 #define SPT_MON_MON3_NBW_SHIFT       0u
+#define SPT_MON_MON3_CN0_OFFSET_MASK  0xFFFF0000u
+#define SPT_MON_MON3_CN0_OFFSET_SHIFT 16u
 #define SPT_NBW_ONE                  0x1000u
 
 /* Causes in STATUS and REFUSAL */

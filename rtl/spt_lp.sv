@@ -597,6 +597,7 @@ module spt_lp
     mon_bus.req_nsamp        <= slot_dump_q[request_tag].nsamp;
     mon_bus.req_power_ref    <= slot_dump_q[request_tag].power_ref;
     mon_bus.req_nbw          <= slot_cfg_q[request_tag].nbw;
+    mon_bus.req_cn0_offset   <= slot_cfg_q[request_tag].cn0_offset;
     mon_bus.req_sat          <= slot_dump_q[request_tag].sat;
     mon_bus.req_sig_thr      <= slot_cfg_q[request_tag].sig_thr;
     mon_bus.req_avg_shift    <= slot_cfg_q[request_tag].avg_shift;

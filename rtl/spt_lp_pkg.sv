@@ -57,6 +57,7 @@ package spt_lp_pkg;
     logic [15:0]            pli_thr;
     logic [7:0]             slip_thr;
     logic [NBW_W-1:0]       nbw;
+    logic signed [15:0]     cn0_offset;
     boc_cfg_t               boc_cfg;
   } lp_cfg_t;
 
@@ -147,7 +148,10 @@ package spt_lp_pkg;
           next.pli_thr        = data[15:0];
           next.boc_cfg.window = data[23:16];
         end
-        default:      next.nbw = data[NBW_W-1:0];
+        default: begin
+          next.nbw        = data[NBW_W-1:0];
+          next.cn0_offset = data[31:16];
+        end
       endcase
     end
     return next;

@@ -21,6 +21,8 @@ module spt_mon
   localparam int unsigned PLI_W = 24;
   localparam int unsigned LOG_W = 14;
   localparam int unsigned Q_W = 16;
+  localparam int unsigned CN0_SUM_W = Q_W + 11;
+  localparam int unsigned CN0_WIDE_W = CN0_SUM_W - 8;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned CN0_W = 16;
   localparam int unsigned ADDR_W = $clog2(NUM_CHANNELS);
@@ -92,6 +94,7 @@ module spt_mon
   logic        [             7:0] lock_off_q           [          1:13];
   logic        [            15:0] pli_thr_q            [           1:5];
   logic        [             7:0] slip_thr_1;
+  logic signed [       CN0_W-1:0] cn0_offset_q         [          1:12];
 
   // Power, noise-floor and phase inputs
   logic        [       ANGLE_W:0] error_abs_1;
@@ -164,7 +167,7 @@ module spt_mon
   logic                           equal_high_12;
   logic                           above_low_12;
   logic signed [         Q_W-1:0] q_12;
-  logic signed [      Q_W+10-1:0] q_scaled_13;
+  logic signed [   CN0_SUM_W-1:0] q_scaled_13;
   logic                           present;
   lock_count_t                    code_count_next;
   lock_count_t                    carrier_count_next;
@@ -175,7 +178,7 @@ module spt_mon
   logic        [     COUNT_W-1:0] carrier_absent_next;
   logic                           carrier_lock_next;
   logic                           phase_ok;
-  logic signed [         Q_W+1:0] cn0_wide;
+  logic signed [  CN0_WIDE_W-1:0] cn0_wide;
   logic        [       CN0_W-1:0] cn0_next;
   mon_state_t                     state_14;
   logic                           reported_4;
@@ -198,18 +201,19 @@ module spt_mon
 
   // Carry the request fields
   always_ff @(posedge clk) begin
-    marker_q[1]    <= mon.req_marker;
-    tag_q[1]       <= mon.req_tag;
-    channel_q[1]   <= ADDR_W'(mon.req_channel);
-    first_q[1]     <= mon.req_first;
-    boc_q[1]       <= mon.req_boc;
-    sat_q[1]       <= mon.req_sat;
-    sig_thr_q[1]   <= mon.req_sig_thr;
-    avg_shift_q[1] <= mon.req_avg_shift;
-    lock_on_q[1]   <= mon.req_lock_on;
-    lock_off_q[1]  <= mon.req_lock_off;
-    pli_thr_q[1]   <= mon.req_pli_thr;
-    slip_thr_1     <= mon.req_slip_thr;
+    marker_q[1]     <= mon.req_marker;
+    tag_q[1]        <= mon.req_tag;
+    channel_q[1]    <= ADDR_W'(mon.req_channel);
+    first_q[1]      <= mon.req_first;
+    boc_q[1]        <= mon.req_boc;
+    sat_q[1]        <= mon.req_sat;
+    sig_thr_q[1]    <= mon.req_sig_thr;
+    avg_shift_q[1]  <= mon.req_avg_shift;
+    lock_on_q[1]    <= mon.req_lock_on;
+    lock_off_q[1]   <= mon.req_lock_off;
+    pli_thr_q[1]    <= mon.req_pli_thr;
+    slip_thr_1      <= mon.req_slip_thr;
+    cn0_offset_q[1] <= mon.req_cn0_offset;
     for (int s = 2; s <= MARKER_STAGE; s++) begin
       marker_q[s] <= marker_q[s-1];
     end
@@ -232,6 +236,9 @@ module spt_mon
     end
     for (int s = 2; s <= 4; s++) begin
       sat_q[s] <= sat_q[s-1];
+    end
+    for (int s = 2; s <= 12; s++) begin
+      cn0_offset_q[s] <= cn0_offset_q[s-1];
     end
   end
 
@@ -442,7 +449,7 @@ module spt_mon
   assign code_lock_next    = code_count_next.lock;
 
   always_ff @(posedge clk) begin
-    q_scaled_13 <= q_12 * $signed(11'(CN0_SCALE));
+    q_scaled_13 <= q_12 * $signed(11'(CN0_SCALE)) + (CN0_SUM_W'(cn0_offset_q[12]) <<< 8);
   end
 
   // Count carrier lock, which needs code lock
@@ -463,13 +470,14 @@ module spt_mon
     end
   end
 
-  // Scale the log ratio to dB-Hz and clamp
-  assign cn0_wide = (Q_W + 2)'(q_scaled_13 >>> 8);
+  // Scale the log ratio to dB-Hz with the offset added, and clamp. The offset went in as a
+  // multiple of 256 ahead of the shift, which keeps the clamp stage free of an adder.
+  assign cn0_wide = CN0_WIDE_W'(q_scaled_13 >>> 8);
 
   always_comb begin
     if (!cn0_valid_q[13] || (cn0_wide < 0)) begin
       cn0_next = '0;
-    end else if (cn0_wide > $signed((Q_W + 2)'(16'hFFFF))) begin
+    end else if (cn0_wide > $signed(CN0_WIDE_W'(16'hFFFF))) begin
       cn0_next = '1;
     end else begin
       cn0_next = CN0_W'(cn0_wide);

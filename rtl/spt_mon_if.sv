@@ -25,6 +25,7 @@ interface spt_mon_if
   logic        [  NSAMP_W-1:0] req_nsamp;
   logic        [  POWER_W-1:0] req_power_ref;
   logic        [    NBW_W-1:0] req_nbw;
+  logic signed [         15:0] req_cn0_offset;
   logic                        req_sat;
   logic        [          7:0] req_sig_thr;
   logic        [          3:0] req_avg_shift;
@@ -69,6 +70,7 @@ interface spt_mon_if
       output req_nsamp,
       output req_power_ref,
       output req_nbw,
+      output req_cn0_offset,
       output req_sat,
       output req_sig_thr,
       output req_avg_shift,
@@ -110,6 +112,7 @@ interface spt_mon_if
       input req_nsamp,
       input req_power_ref,
       input req_nbw,
+      input req_cn0_offset,
       input req_sat,
       input req_sig_thr,
       input req_avg_shift,
