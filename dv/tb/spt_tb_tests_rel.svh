@@ -28,12 +28,15 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
   int unsigned          races_on_marker;
   int unsigned          stale_markers;
   int unsigned          opening_markers;
+  int unsigned          race_channel[$];
+  dump_rec_t            race_record[$];
+  longint unsigned      race_delay[$];
   longint               meas_first;
   longint               meas_period;
 
   function new(spt_env env, string name);
     super.new(env, name);
-    max_cycles = 420 * BLOCK_SAMPLES * CYCLES_PER_SAMPLE;
+    max_cycles = 1000 * BLOCK_SAMPLES * CYCLES_PER_SAMPLE;
     foreach (session_of[c]) begin
       session_of[c] = '0;
       running_of[c] = 1'b0;
@@ -122,15 +125,20 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
   endtask
 
   // START a number of cycles behind the channel's last dump-bus record of a
-  // block, so that the session event meets that record inside the loop processor
-  task race_start(int unsigned c, bit want_marker, int unsigned delay, int unsigned tries, output bit done);
+  // block, so that the session event meets that record inside the loop processor.
+  // A marker is taken only while an earlier record is held, so that it is the
+  // second marker.
+  task race_start(int unsigned c, bit want_marker, bit need_held, int unsigned delay, int unsigned tries,
+                  output bit done);
     spt_chan ch;
     ch = chan_of(c);
     done = 1'b0;
     for (int t = 0; t < int'(tries) && !done; t++) begin
       logic [31:0] fill;
       int n;
+      bit held_before;
       env.wait_late_window();
+      held_before = record_held(c);
       fill = env.model.fill_block();
       ch.handover(fill + 2);
       write_handover(ch);
@@ -139,11 +147,15 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
       env.wait_blocks(1);
       n = env.model.exp_dump[c].size();
       if (n == 0 || (env.model.exp_dump[c][n - 1].kind == REC_MARKER) != want_marker) continue;
+      if (need_held && !held_before) continue;
       while (env.model.exp_dump[c].size() != 0) @(posedge env.vif.clk);
       env.wait_cycles(delay);
       issue(c, OP_START);
+      race_channel.push_back(c);
+      race_record.push_back(env.sb.seen_recs[c][$]);
+      race_delay.push_back(events[c][$].cycle - env.sb.seen_cycles[c][$]);
       note($sformatf("channel %0d: START for block %0d issued %0d cycles after its last %s on dump_bus", c,
-                     fill + 2, events[c][$].cycle - env.sb.seen_cycles[c][$], want_marker ? "marker" : "dump"));
+                     fill + 2, race_delay[$], want_marker ? "marker" : "dump"));
       done = 1'b1;
     end
   endtask
@@ -226,12 +238,21 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
       int unsigned marker_delay[3];
       dump_delay = '{0, 300, 450};
       marker_delay = '{150, 0, 330};
-      race_start(ids[k], 1'b0, dump_delay[k], 12, done);
+      race_start(ids[k], 1'b0, 1'b0, dump_delay[k], 12, done);
       if (done) races_on_dump++;
       env.wait_blocks(6);
-      race_start(ids[k], 1'b1, marker_delay[k], 12, done);
+      race_start(ids[k], 1'b1, window_of[k] > 1, marker_delay[k], 12, done);
       if (done) races_on_marker++;
       env.wait_blocks(6);
+    end
+
+    // START behind a second marker across the window, in steps of one cycle
+    // where the marker's fate turns (near 24 cycles) and of 60 cycles after that
+    for (int unsigned delay = 0; delay < 400; delay += delay < 16 ? 4 : (delay < 32 ? 1 : 60)) begin
+      bit done;
+      race_start(races_on_marker % 2 == 0 ? 2 : 4, 1'b1, 1'b1, delay, 12, done);
+      if (done) races_on_marker++;
+      env.wait_blocks(3);
     end
     env.wait_blocks(40);
 
@@ -254,16 +275,40 @@ class spt_test_boc_release_overwrite extends spt_test_boc;
     check(stale_markers > 0, "no marker of an old session after a START");
     check(opening_markers >= 2, $sformatf("%0d sessions opened with a marker right after START released a held record, want at least 2",
                                           opening_markers));
-    check(races_on_dump == 3 && races_on_marker == 3,
-          $sformatf("%0d START right behind a dump and %0d behind a marker, want 3 and 3", races_on_dump,
+    check(races_on_dump == 3 && races_on_marker == 30,
+          $sformatf("%0d START right behind a dump and %0d behind a marker, want 3 and 30", races_on_dump,
                     races_on_marker));
     note($sformatf("%0d sessions opened with a marker after START released a held record", opening_markers));
     note($sformatf("%0d markers of old sessions, %0d session events, %0d records within %0d cycles of one: %0d optional outputs kept, %0d dropped",
                    stale_markers, env.sb.session_events, env.sb.races, env.sb.race_cycles, env.sb.optional_kept,
                    env.sb.optional_dropped));
+    report_races();
     foreach (chans[k]) report_track(chans[k], 3, 0.05, 1'b1);
     report_peak();
   endtask
+
+  // Outcome of each START behind a record: the record's output seen or not
+  function void report_races();
+    string line;
+    line = "";
+    foreach (race_record[k]) begin
+      bit kept;
+      int unsigned c;
+      c = race_channel[k];
+      kept = 1'b0;
+      if (race_record[k].kind == REC_MARKER) begin
+        for (int j = 0; j < env.sb.seen_rec[c].size(); j++) if (env.sb.seen_rec[c][j].sample == race_record[k].sample) kept = 1'b1;
+      end else begin
+        for (int j = 0; j < env.sb.seen_upds[c].size(); j++)
+          if (env.sb.seen_upds[c][j].session == race_record[k].session &&
+              env.sb.seen_upds[c][j].apply_block == race_record[k].sample[SAMPLE_TAG_W-1:OFFSET_W] + 32'd2)
+            kept = 1'b1;
+      end
+      line = {line, $sformatf(" %0d:%s+%0d:%s", c, race_record[k].kind == REC_MARKER ? "marker" : "dump", race_delay[k],
+                              kept ? "kept" : "dropped")};
+    end
+    note($sformatf("START behind a record (channel:record+cycles:outcome):%s", line));
+  endfunction
 
   function void count_release(string how);
     if (releases.exists(how)) releases[how]++;
