@@ -39,3 +39,20 @@ $(PYTHON) tools/synth --top spt_pnr_$* --sdc $(SYN_SDC) -f $(call routed_files,$
 $(EQUIV) -f $(call routed_files,$*) --top spt_pnr_$* --netlist $(call routed_netlist,$*) \
   --stages $(EQUIV_DIR)/$*/synth/stages --work $(EQUIV_DIR)/$*/proof --name routed_$*
 endef
+
+# Proof of one unit of the full-size build, synthesized alone under its layout
+# wrapper with the parameters of that build: equiv-unit-engine-E (engine E,
+# 0 to 7), equiv-unit-lp and equiv-unit-regmeas.
+unit_name   = $(firstword $(subst -, ,$(1)))
+unit_params = $(if $(word 2,$(subst -, ,$(1))),-GENGINE_INDEX=$(word 2,$(subst -, ,$(1))))
+equiv-unit-%: check-files
+	@mkdir -p $(EQUIV_DIR)/unit_$*
+	@{ grep -v '^[[:space:]]*$$' $(RTL_F); echo syn/pnr/spt_pnr_$(call unit_name,$*).sv; } > $(EQUIV_DIR)/unit_$*/files.f
+	$(PYTHON) tools/synth --top spt_pnr_$(call unit_name,$*) --sdc $(SYN_SDC) -f $(EQUIV_DIR)/unit_$*/files.f \
+	  --reset $(SYNTH_RESET) $(foreach l,$(SYNTH_CELL_LIBS),--lib $(l)) \
+	  $(foreach m,$(SYNTH_MACRO_CELLS),--macro-lib $(ASAP7_LIB_DIR)/$(m).lib) \
+	  $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') --threads $(EQUIV_THREADS) --paths $(SYNTH_PATHS) \
+	  --out $(EQUIV_DIR)/unit_$*/synth --stages $(EQUIV_DIR)/unit_$*/synth/stages $(call unit_params,$*)
+	$(EQUIV) -f $(EQUIV_DIR)/unit_$*/files.f --top spt_pnr_$(call unit_name,$*) \
+	  --netlist $(EQUIV_DIR)/unit_$*/synth/spt_pnr_$(call unit_name,$*).v --stages $(EQUIV_DIR)/unit_$*/synth/stages \
+	  --work $(EQUIV_DIR)/unit_$*/proof --name unit_$* $(call unit_params,$*)
