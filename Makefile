@@ -37,7 +37,7 @@ help:
 	@echo "make mutants deliberate one-line RTL faults run against their tests (dv/mutants)"
 	@echo "make synth   synthesis of the full-size build at the slow corner (synth-small: one engine)"
 	@echo "make synth-noopt  synthesis of the full-size build with both options removed"
-	@echo "make equiv   proof that the full-size netlist equals the RTL (equiv-routed: the routed layout units)"
+	@echo "make equiv   proof that the full-size netlist equals the RTL (equiv-units: unit by unit; equiv-routed: the routed units)"
 	@echo "make gate-test, gate-reset  the one-engine netlist in the simulator: $(GATE_TEST), and reset from unknown values"
 	@echo "make pnr     synthesis, place and route of each unit of PNR_UNITS ($(PNR_UNITS)) at both corners, then the figures"
 	@echo "make clean   remove $(BUILD)/"
@@ -95,16 +95,18 @@ synth-small: check-files
 # Netlist checks, outside CI: the build with both options removed, proofs of
 # the netlists against the RTL, and the one-engine netlist in the simulator
 # (tools/README.rst). The routed units are those of make pnr.
-GATE_TEST   ?= top_bpsk1_track
-EQUIV_UNITS ?= engine lp regmeas
-EQUIV_DIR   := $(BUILD)/equiv
-.PHONY: synth-noopt equiv equiv-routed gate-test gate-reset
+GATE_TEST       ?= top_bpsk1_track
+EQUIV_UNITS     ?= engine lp regmeas
+EQUIV_UNIT_LIST ?= $(addprefix engine-,0 1 2 3 4 5 6 7) lp regmeas
+EQUIV_DIR       := $(BUILD)/equiv
+.PHONY: synth-noopt equiv equiv-units equiv-routed gate-test gate-reset
 synth-noopt: check-files
 	$(SYNTH) --out $(SYN_DIR)/noopt $(PARAMS_noopt)
 equiv: check-files
 	$(SYNTH) --out $(SYN_DIR)/full --stages $(SYN_DIR)/full/stages
 	$(EQUIV) -f $(RTL_F) --top $(TOP) --netlist $(SYN_DIR)/full/$(TOP).v --stages $(SYN_DIR)/full/stages \
 	  --work $(EQUIV_DIR)/full
+equiv-units: $(addprefix equiv-unit-,$(EQUIV_UNIT_LIST))
 equiv-routed: $(addprefix equiv-routed-,$(EQUIV_UNITS))
 equiv-routed-%: check-files
 	$(EQUIV_ROUTED)
