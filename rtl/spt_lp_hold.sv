@@ -67,7 +67,6 @@ module spt_lp_hold
   logic      [      ADDR_W-1:0] ram_addr;
   meas_rec_t                    ram_wdata;
   meas_rec_t                    ram_rdata;
-  logic                         retire_op;
   logic                         pending_any;
   logic      [      ADDR_W-1:0] pending_pick;
   logic                         pending_read;
@@ -121,34 +120,28 @@ module spt_lp_hold
   // One RAM operation a cycle: retirement first, then deferred work, then session releases.
   // A session release waits while the queue holds more than one record, so that the two
   // records one marker can release always find room.
-  assign retire_op = marker_release || marker_keep || (dump_held && dump_last);
-  assign pending_read = !retire_op && !marker_valid && (defer_q == DEFER_NONE) && pending_any
+  assign pending_read = !marker_valid && !dump_valid && (defer_q == DEFER_NONE) && pending_any
                      && ((level_q + LEVEL_W'(read_q || direct_q)) <= PENDING_ROOM);
 
+  // The address follows whichever input may use the port, and a kept marker is always written in
+  // the cycle after, which keeps the channel's hold state off the address and enables. A read
+  // that nobody takes is harmless. Deferred work never meets a retirement, because retirements
+  // are 16 cycles apart.
   always_comb begin
-    ram_en    = 1'b0;
-    ram_we    = 1'b0;
-    ram_addr  = pending_pick;
-    ram_wdata = marker_rec;
-    if (marker_release) begin
-      ram_en   = 1'b1;
+    if (defer_q == DEFER_WRITE) begin
+      ram_addr = defer_index_q;
+    end else if (marker_valid) begin
       ram_addr = marker_index;
-    end else if (marker_keep) begin
-      ram_en   = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = marker_index;
-    end else if (dump_held && dump_last) begin
-      ram_en   = 1'b1;
+    end else if (dump_valid) begin
       ram_addr = dump_index;
-    end else if (defer_q == DEFER_WRITE) begin
-      ram_en    = 1'b1;
-      ram_we    = 1'b1;
-      ram_addr  = defer_index_q;
-      ram_wdata = defer_rec_q;
-    end else if (pending_read) begin
-      ram_en = 1'b1;
+    end else begin
+      ram_addr = pending_pick;
     end
   end
+
+  assign ram_en    = marker_valid || dump_valid || (defer_q == DEFER_WRITE) || pending_read;
+  assign ram_we    = defer_q == DEFER_WRITE;
+  assign ram_wdata = defer_rec_q;
 
   spt_ram_sp #(
       .WIDTH($bits(meas_rec_t)),
@@ -210,8 +203,10 @@ module spt_lp_hold
       defer_q  <= DEFER_NONE;
       read_q   <= marker_release || (dump_held && dump_last) || pending_read;
       direct_q <= (marker_valid && !marker_release && !marker_keep) || (defer_q == DEFER_PUSH);
-      if (marker_release) begin
-        defer_q <= marker_keep ? DEFER_WRITE : DEFER_PUSH;
+      if (marker_keep) begin
+        defer_q <= DEFER_WRITE;
+      end else if (marker_release) begin
+        defer_q <= DEFER_PUSH;
       end
     end
   end

@@ -13,11 +13,11 @@ module spt_lp_hold_chk
     input logic                   push,
     input logic                   pop,
     input logic [$clog2(DEPTH):0] level,
-    input logic                   retire_op,
     input logic                   deferred,
 
     // accepted markers, pushed records and what each channel keeps
     input logic                            marker_valid,
+    input logic                            dump_valid,
     input logic                            marker_boc,
     input logic [$clog2(NUM_CHANNELS)-1:0] marker_index,
     input logic [        SAMPLE_TAG_W-1:0] marker_sample,
@@ -39,13 +39,13 @@ module spt_lp_hold_chk
   a_marker_output :
   assert property (@(posedge clk) disable iff (!rst_n) marker_valid && !marker_boc |=> push);
 
-  // The record queue never overflows, the RAM port serves one operation a cycle
+  // The record queue never overflows, and deferred work never meets a retirement at the RAM port
   a_hold_room :
   assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> level < ($clog2(
       DEPTH
   ) + 1)'(DEPTH));
   a_hold_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(retire_op && deferred));
+  assert property (@(posedge clk) disable iff (!rst_n) !((marker_valid || dump_valid) && deferred));
   a_hold_held_or_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (held & pending) == '0);
 
