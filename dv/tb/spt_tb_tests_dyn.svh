@@ -108,6 +108,11 @@ class spt_test_loop_dyn extends spt_test_boc;
     chips = int'($floor(chip_rate * 1.0e-3 / scale + 0.5));
     epoch = chips;
     time_scale = scale == 1.0 ? 1.0 : 1.0e-3 / (real'(chips) / chip_rate);
+
+    // Raise C/N0 with the time scale, so that C/N0 times T, and the noise in a
+    // loop of the same Bn T, match 40 dB-Hz at 1 ms
+    cn0_low = 4000 + int'(1000.0 * $log10(time_scale));
+    cn0_high = cn0_low;
     kappa_step = 26;
     doppler_err_max = int'(15.0 * time_scale);
     code_err_max = 30;
@@ -135,6 +140,12 @@ class spt_test_loop_dyn extends spt_test_boc;
     ramp_hz_s = rate_l1 * carrier_scale * time_scale * time_scale;
     ramp_after_hz_s = after_l1 * carrier_scale * time_scale * time_scale;
     step_time = step_time_1ms / time_scale;
+
+    // Same run without dynamics, to tell the ramp's share from the noise's
+    if ($test$plusargs("NO_RAMP")) begin
+      ramp_hz_s = 0.0;
+      ramp_after_hz_s = 0.0;
+    end
   endfunction
 
   // Bandwidths from BnT products of the integration. Pull-in uses a second-order
@@ -152,10 +163,14 @@ class spt_test_loop_dyn extends spt_test_boc;
     if ($test$plusargs("WIDE_INTEGRATORS")) wide = loop_bw(3, 0.05 / t, 2, 0.02 / t, 2, 0.05 / t);
   endfunction
 
-  // Bandwidths of a receiver at 1 ms, times the time scale
+  // Bandwidths of a receiver at 1 ms, times the time scale. The track PLL has
+  // the Bn T of the short tests (0.025), and the DLL the 2 Hz of an aided loop.
+  // Carrier lock can come before the wide PLL has settled its frequency, and
+  // the third-order PLL starts from w2 = 0. With an FLL of 10 Hz a data channel
+  // reached the track set 7.6 Hz off and lost carrier lock, so the FLL is 20 Hz.
   function void dynamics_loops();
-    wide = scale_bw(loop_bw(2, 35.0, 1, 10.0, 1, 10.0), time_scale);
-    track = scale_bw(loop_bw(3, 18.0, 0, 0.0, 2, 2.0), time_scale);
+    wide = scale_bw(loop_bw(2, 35.0, 1, 20.0, 1, 10.0), time_scale);
+    track = scale_bw(loop_bw(3, 25.0, 0, 0.0, 2, 2.0), time_scale);
   endfunction
 
   function string signal_str();
@@ -273,8 +288,9 @@ class spt_test_loop_dyn extends spt_test_boc;
       note($sformatf("Doppler ramp %0.2f Hz/s, %0.2f Hz/s from %0.2f ms (%s)", ramp_hz_s, ramp_after_hz_s,
                      step_time * 1.0e3,
                      time_scale == 1.0 ? "literal" :
-                     $sformatf("time-scaled by %0.3f: integration 1 ms / %0.3f, ramp times %0.2f and bandwidths times %0.3f, so that the stress a loop update sees matches the literal ramp at 1 ms",
-                               time_scale, time_scale, time_scale * time_scale, time_scale)));
+                     $sformatf("time-scaled by %0.3f: integration 1 ms / %0.3f, ramp times %0.2f, bandwidths times %0.3f and C/N0 %0.2f dB up, so that the stress and the noise a loop update sees match the literal ramp at 1 ms and 40 dB-Hz",
+                               time_scale, time_scale, time_scale * time_scale, time_scale,
+                               10.0 * $log10(time_scale))));
     foreach (chans[k]) start_channel(chans[k], 2);
     setup_meas(2 * BLOCK_SAMPLES + 300, meas_period_for(chans[0]));
     env.start_intake();
@@ -371,6 +387,7 @@ class spt_test_loop_dyn extends spt_test_boc;
     int unsigned c, n, slips_flagged, slips_true, ramp_count, code_drops, side_flags;
     int first;
     real period, reference, sum, sum_sq, worst_code, ramp_sum, ramp_sum_sq;
+    string trace;
     c = ch.channel;
     n = env.sb.seen_rec[c].size();
     first = -1;
@@ -400,6 +417,7 @@ class spt_test_loop_dyn extends spt_test_boc;
     code_drops = 0;
     side_flags = 0;
     worst_code = 0.0;
+    trace = "";
     for (int k = first; k < int'(n); k++) begin
       meas_rec_t r;
       real error, code;
@@ -411,6 +429,7 @@ class spt_test_loop_dyn extends spt_test_boc;
       if (r.flags[FLAG_SIDE_PEAK]) side_flags++;
       if (k > first && r.flags[FLAG_CYCLE_SLIP]) slips_flagged++;
       error = phase_offset(ch, r) - reference;
+      trace = {trace, $sformatf(" %0.3f%s", error, r.flags[FLAG_CARRIER_LOCK] ? "" : "u")};
       if (error >= 0.5 * period || error < -0.5 * period) slips_true++;
       sum += error;
       sum_sq += error * error;
@@ -425,6 +444,7 @@ class spt_test_loop_dyn extends spt_test_boc;
       check(code < 0.05, $sformatf("channel %0d record %0d at %0d: code error %0.4f chip after lock", c, k,
                                    sample_of(r.sample), ch.code_error(r)));
     end
+    note($sformatf("channel %0d phase errors from lock, cycles (u: carrier lock not reported):%s", c, trace));
     check(slips_flagged == 0, $sformatf("channel %0d: %0d records flag a cycle slip after lock", c, slips_flagged));
     check(slips_true == 0, $sformatf("channel %0d: %0d records half a period or more off the locked phase", c,
                                      slips_true));
