@@ -456,8 +456,12 @@ class spt_test_boc_pilot_recovery extends spt_test_boc;
     spt_chan chans[$];
     real offsets[2];
     int unsigned run_blocks;
+    int unsigned cn0_low;
     reset_dut();
     note(env.synth.filter_str());
+    // Lowest C/N0 in cdB-Hz; 5700 gives an integration of 2,365 samples the
+    // signal-to-noise ratio of a 1 ms integration at 45 dB-Hz
+    if (!$value$plusargs("CN0_CDB=%d", cn0_low)) cn0_low = 0;
     offsets = '{1.0, -1.05};
     run_blocks = 1300;
 
@@ -471,7 +475,7 @@ class spt_test_boc_pilot_recovery extends spt_test_boc;
             doppler_err_hz inside {[-20:20]};
           })
         $fatal(1, "scenario randomization failed");
-      scn.cn0_cdb = $urandom_range(6500, 6700);
+      scn.cn0_cdb = cn0_low == 0 ? $urandom_range(6500, 6700) : $urandom_range(cn0_low, cn0_low + 100);
       ch = boc_channel(2 + 3 * k, scn, 1, 1, 63, 63, k == 0 ? 0 : 3, 1, 0.1);
       ch.set_recommended_monitor();
       ch.code_offset = offsets[k];
@@ -552,9 +556,9 @@ class spt_test_boc_pilot_recovery extends spt_test_boc;
                                          n - held_from));
 
     // Carrier rate against the synthesized Doppler while lock holds, from the
-    // ninth record on, past the transient of the return. A rate that runs off walks
-    // a cycle in tens of integrations, some kHz at 2,365 samples an integration,
-    // while phase jitter moves single records by up to about 150 Hz.
+    // ninth record on, past the transient of the return. A rate that runs off is
+    // kHz away at 2,365 samples an integration, while phase jitter moves single
+    // records by up to about 200 Hz at 57 dB-Hz.
     worst = 0.0;
     sum = 0.0;
     rate_count = 0;
@@ -568,12 +572,13 @@ class spt_test_boc_pilot_recovery extends spt_test_boc;
       rate_count++;
     end
     mean = rate_count > 0 ? sum / real'(rate_count) : 0.0;
-    check(rate_count > 0 && worst < 250.0 && (mean < 0.0 ? -mean : mean) < 20.0,
-          $sformatf("channel %0d: carrier rate against the Doppler over %0d records, mean %0.1f Hz (limit 20), worst %0.1f Hz (limit 250)",
+    check(rate_count > 0 && worst < 400.0 && (mean < 0.0 ? -mean : mean) < 20.0,
+          $sformatf("channel %0d: carrier rate against the Doppler over %0d records, mean %0.1f Hz (limit 20), worst %0.1f Hz (limit 400)",
                     c, rate_count, mean, worst));
     report_track(ch, 6, 0.05, 1'b1);
-    note($sformatf("channel %0d (%s): %0d sweeps, return at sample %0d, lock held from %0d (%0.1f integrations later), carrier rate error mean %0.1f Hz, worst %0.1f Hz over %0d records",
-                   c, ch.scn.pilot ? "pilot" : "data", sweeps_started(c), return_at, lock_at,
+    note($sformatf("channel %0d (%s): %0d sweeps, carrier rate error %0.0f Hz on the last record in recovery, return at sample %0d, lock held from %0d (%0.1f integrations later), carrier rate error mean %0.1f Hz, worst %0.1f Hz over %0d records",
+                   c, ch.scn.pilot ? "pilot" : "data", sweeps_started(c),
+                   rate_error(ch, env.sb.seen_rec[c][first_after - 1]), return_at, lock_at,
                    real'(lock_at - return_at) / ch.integ_samples, mean, worst, rate_count));
   endfunction
 endclass
