@@ -505,7 +505,11 @@ Recovery
    when code lock is lost, or when the energy test or the watchdog trips.
    It sets ``k`` to ``KAPPA.PULL``, switches to the wide coefficient set,
    holds the DLL state and leaves out the DLL terms from the code rate. It
-   then visits ``REC0.COUNT`` offsets ``o_j = -1.5 + j * REC0.STEP / 2^16``
+   also holds ``w1`` and ``w2`` and leaves out every PLL and FLL term, so the
+   carrier rate stays ``w1 >>> 24``, because the sweep's dumps on noise or on
+   a negative side lobe (where P changes sign) would drive the carrier loop
+   with false errors. Both holds last from the dump that starts the recovery
+   through the dump skipped after the second return step. It then visits ``REC0.COUNT`` offsets ``o_j = -1.5 + j * REC0.STEP / 2^16``
    chips from the code position at which it started, each by a code step in
    an NCO update. The dump that follows a step is skipped, and the next
    ``REC0.DWELL`` dumps are averaged into the offset's PCF energy ``pe`` and
