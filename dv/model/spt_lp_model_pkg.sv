@@ -782,11 +782,16 @@ package spt_lp_model_pkg;
         ch.w2 = 0;
         ch.dll = 0;
       end
-      ch.w2 = ch.w2 + coef_term(cfg[coef_base + int'(COEF_PLL_K3)], pe)
-            + coef_term(cfg[coef_base + int'(COEF_FLL_K2)], fe);
-      ch.w1 = ch.w1 + ch.w2 + coef_term(cfg[coef_base + int'(COEF_PLL_K2)], pe)
-            + coef_term(cfg[coef_base + int'(COEF_FLL_K1)], fe);
-      crate = 32'((ch.w1 + coef_term(cfg[coef_base + int'(COEF_PLL_K1)], pe)) >>> 24);
+      // A recovery holds the carrier states as it holds the DLL
+      if (recovering) begin
+        crate = 32'(ch.w1 >>> 24);
+      end else begin
+        ch.w2 = ch.w2 + coef_term(cfg[coef_base + int'(COEF_PLL_K3)], pe)
+              + coef_term(cfg[coef_base + int'(COEF_FLL_K2)], fe);
+        ch.w1 = ch.w1 + ch.w2 + coef_term(cfg[coef_base + int'(COEF_PLL_K2)], pe)
+              + coef_term(cfg[coef_base + int'(COEF_FLL_K1)], fe);
+        crate = 32'((ch.w1 + coef_term(cfg[coef_base + int'(COEF_PLL_K1)], pe)) >>> 24);
+      end
       aid_product = longint'(crate) * longint'(cfg[LPW_AID][23:0]);
       aid = 32'(aid_product >>> 24);
       if (recovering) begin
