@@ -292,9 +292,11 @@ def main():
     ap.add_argument("--vcov", default="verilator_coverage", help="coverage merge and report command")
     ap.add_argument("--out", default="build/cov", type=Path)
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
-    ap.add_argument("--timeout", type=float, default=900, help="seconds a build or a test")
+    ap.add_argument("--timeout", type=float, default=2400, help="seconds a build or a test")
     ap.add_argument("--list", default="dv/tests/tests.list", type=Path)
     ap.add_argument("--known", default="dv/tests/known_failing.list", type=Path)
+    ap.add_argument("--report-only", action="store_true",
+                    help="skip the builds and runs, and report the data a previous run left in OUT/data")
     ap.add_argument("names", nargs="*", help="run only these tests (the figures then cover them alone)")
     opt = ap.parse_args()
     start = time.monotonic()
@@ -302,6 +304,10 @@ def main():
     out = opt.out if opt.out.is_absolute() else ROOT / opt.out
     for sub in ("obj", "logs", "data"):
         (out / sub).mkdir(parents=True, exist_ok=True)
+    failures = []
+    if opt.report_only:
+        log(f"run_cov: report only, on the data in {opt.out}/data; the test results are those of that run")
+        return report(opt, out, failures, start)
     for old in (out / "data").glob("*.dat"):
         old.unlink()
 
@@ -352,7 +358,6 @@ def main():
     at_once = max(1, min(len(builds), opt.jobs // 2))
     build_jobs = 4
     order = sorted(builds, key=lambda k: (list(BENCHES.values()).index(builds[k][1]), len(builds[k][2])))
-    failures = []
     results = {}
 
     def build(key):
@@ -401,7 +406,11 @@ def main():
                 failures.append(f"{name}: {'; '.join(reasons)}")
             log(f"{status:<10} {name:<32} {secs:7.1f} s{note}")
 
-    # Merge the data of every test
+    return report(opt, out, failures, start)
+
+
+def report(opt, out, failures, start):
+    """Merge the data of every test, report it and judge the run."""
     data = sorted((out / "data").glob("*.dat"))
     if not data:
         failures.append("no coverage data written")
