@@ -125,9 +125,13 @@ int spt_c_header_main(int *result)
   wr(SPT_MON_ADDR(chan, SPT_MON_REC1),
      SPT_FIELD_SET(SPT_MON_REC1_WAIT, 40u) | SPT_FIELD_SET(SPT_MON_REC1_LOCK_HOLD, 10u) |
      SPT_FIELD_SET(SPT_MON_REC1_RAMP_HOLD, 4u));
-  wr(SPT_MON_ADDR(chan, SPT_MON_MON3), SPT_FIELD_SET(SPT_MON_MON3_NBW, sv_value("nbw")));
+  wr(SPT_MON_ADDR(chan, SPT_MON_MON3),
+     SPT_FIELD_SET(SPT_MON_MON3_NBW, sv_value("nbw")) |
+     SPT_FIELD_SET(SPT_MON_MON3_CN0_OFFSET, (unsigned)sv_value("cn0_offset") & 0xFFFFu));
   value = rd(SPT_MON_ADDR(chan, SPT_MON_MON3));
-  expect(SPT_FIELD_GET(SPT_MON_MON3_NBW, value) == (unsigned)sv_value("nbw"), "MON3 %08x read back", value);
+  expect(SPT_FIELD_GET(SPT_MON_MON3_NBW, value) == (unsigned)sv_value("nbw") &&
+         SPT_FIELD_GET(SPT_MON_MON3_CN0_OFFSET, value) == ((unsigned)sv_value("cn0_offset") & 0xFFFFu),
+         "MON3 %08x read back", value);
   value = rd(SPT_MON_ADDR(chan, SPT_MON_REC0));
   expect(SPT_FIELD_GET(SPT_MON_REC0_COUNT, value) == 17u, "REC0 %08x read back", value);
 

@@ -119,10 +119,11 @@ class spt_chan extends spt_truth;
   bit          open_loop;
   // Handover code error added to the scenario's, chips
   real         code_offset;
-  // Front end the channel was built for, and its noise-bandwidth factor (Q4.12,
-  // rounded to nearest by the cast)
+  // Front end the channel was built for, its noise-bandwidth factor (Q4.12) and its
+  // C/N0 offset (dB-Hz times 256), both rounded to nearest by the cast
   spt_synth    front_end;
   int unsigned nbw;
+  int          cn0_offset;
 
   function new(int unsigned channel);
     super.new();
@@ -235,9 +236,9 @@ class spt_chan extends spt_truth;
   endfunction
 
   // C/N0 the monitor should read for this signal, from the synthesized amplitude, the
-  // taps and the quantizer: the filter's loss of prompt power, the signal's share of
-  // the input power behind the noise floor, and the carrier table, whose fundamental
-  // holds 41.5 of its mean power of 42
+  // taps and the quantizer: the filter's loss of prompt power, which CN0_OFFSET gives
+  // back, the signal's share of the input power behind the noise floor, and the carrier
+  // table, whose fundamental holds 41.5 of its mean power of 42
   function real expected_cn0_db();
     real in_band, noise;
     in_band = 0.0;
@@ -246,21 +247,24 @@ class spt_chan extends spt_truth;
         in_band += front_end.taps[j] * front_end.taps[k] *
                    replica_corr(real'(j - k) * chips_per_sample / real'(OVERSAMPLE));
     noise = 2.0 * front_end.quant_power;
-    return real'(scn.cn0_cdb) / 100.0 - filter_loss_db() -
+    return real'(scn.cn0_cdb) / 100.0 - filter_loss_db() + real'(cn0_offset) / 256.0 -
            10.0 * $log10(1.0 + sig.amplitude * sig.amplitude * in_band / noise) - 10.0 * $log10(42.0 / 41.5);
   endfunction
 
-  // MON3 from the front end, the modulation and the code rate
+  // MON3 from the front end, the modulation and the code rate: NBW, and the filter's
+  // loss of prompt power as the C/N0 offset, so that C/N0 reads before the filter
   function void set_nbw();
     int unsigned w;
-    real g;
+    real g, loss;
     g = noise_bandwidth();
     nbw = g * 4096.0 >= 65535.0 ? 65535 : int'(g * 4096.0);
+    loss = filter_loss_db();
+    cn0_offset = int'(256.0 * loss);
     // Write the word only where the package's word count has it
     w = W_MON3;
-    if (w < CFG_WORDS_ALL) cfg[w] = {16'd0, 16'(nbw)};
-    $display("channel %0d: NBW %0d (g %0.4f) for %s at %0.3f Mcps, %s", channel, nbw, g, signal_name,
-             chips_per_sample * SAMPLE_RATE / 1.0e6, front_end.filter_str());
+    if (w < CFG_WORDS_ALL) cfg[w] = {16'(cn0_offset), 16'(nbw)};
+    $display("channel %0d: NBW %0d (g %0.4f), CN0_OFFSET %0d (%0.3f dB) for %s at %0.3f Mcps, %s", channel, nbw, g,
+             cn0_offset, loss, signal_name, chips_per_sample * SAMPLE_RATE / 1.0e6, front_end.filter_str());
   endfunction
 
   // Monitor window: ENERGY_THR 0.5, WD_THR 0.75, WD_LIMIT 3, SLIP_THR 0.2 cycle;

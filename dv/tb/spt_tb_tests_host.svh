@@ -572,6 +572,7 @@ class spt_test_c_header extends spt_test;
     spt_c_port::values["lock_off"] = ch.cfg[CH_MON0 / 4][31:24];
     spt_c_port::values["pli_thr"] = ch.cfg[CH_MON1 / 4][15:0];
     spt_c_port::values["nbw"] = ch.nbw;
+    spt_c_port::values["cn0_offset"] = ch.cn0_offset;
     for (int k = 0; k < int'(NUM_COEF); k++) begin
       spt_c_port::values[$sformatf("track_mant_%0d", k)] = ch.cfg[CH_COEF_TRACK / 4 + k][15:0];
       spt_c_port::values[$sformatf("track_shift_%0d", k)] = ch.cfg[CH_COEF_TRACK / 4 + k][20:16];
