@@ -2,7 +2,10 @@
 
 module spt_meas
   import spt_pkg::*;
-(
+#(
+    // Record FIFO beats, a power of two
+    parameter int unsigned FIFO_DEPTH = 512
+) (
     input logic clk,
     input logic rst_n,
 
@@ -18,8 +21,6 @@ module spt_meas
 );
 
   localparam int unsigned BEAT_W = 64;
-  localparam int unsigned FIFO_RECORDS = 64;
-  localparam int unsigned FIFO_DEPTH = 1 << $clog2(FIFO_RECORDS * REC_BEATS);
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned LEVEL_W = PTR_W + 1;
   localparam int unsigned BEAT_INDEX_W = 3;

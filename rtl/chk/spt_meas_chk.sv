@@ -1,9 +1,11 @@
 // Record FIFO checks of spt_meas
 
 module spt_meas_chk #(
-    parameter int unsigned FIFO_DEPTH = 512,
-    parameter int unsigned OUTQ_DEPTH = 4,
-    parameter int unsigned REC_BEATS  = 6
+    parameter int unsigned FIFO_DEPTH  = 512,
+    parameter int unsigned OUTQ_DEPTH  = 4,
+    parameter int unsigned REC_BEATS   = 6,
+    // Proofs and their tests build smaller FIFOs
+    parameter int unsigned MIN_RECORDS = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +32,6 @@ module spt_meas_chk #(
 
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned LEVEL_W = PTR_W + 1;
-  localparam int unsigned MIN_RECORDS = 64;
 
   logic [LEVEL_W-1:0] staged_beats;
   logic [  PTR_W-1:0] stored_beats;
@@ -41,6 +42,11 @@ module spt_meas_chk #(
   // Hold at least 64 whole records
   if (FIFO_DEPTH < MIN_RECORDS * REC_BEATS) begin : g_depth_check
     $error("record FIFO of %0d beats holds fewer than %0d records", FIFO_DEPTH, MIN_RECORDS);
+  end
+
+  // Pointers wrap at the depth
+  if (FIFO_DEPTH != (1 << PTR_W)) begin : g_power_check
+    $error("record FIFO depth %0d is not a power of two", FIFO_DEPTH);
   end
 
   // The loop processor sends a record at most once per record length in cycles
