@@ -70,3 +70,6 @@ COV_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-st
 # read_slang, then abc pdr).
 SBY ?= sby
 include tools/netlist.mk
+
+# Equivalence of mutants
+include tools/eq.mk
