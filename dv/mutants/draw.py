@@ -2,6 +2,7 @@
 """Draw the mutant table."""
 import argparse
 import hashlib
+import os
 import re
 import subprocess
 import sys
@@ -267,7 +268,7 @@ def main():
     next_id = 1 + max([int(r["id"][1:]) for r in rows] + [int(line.split()[2][1:]) for line in left], default=0)
 
     # Drop the rows whose line is gone, or that did not build in the last run
-    results = ROOT / "build" / "mutants" / "results.tsv"
+    results = ROOT / os.environ.get("MUTANT_BUILD", "build/mutants") / "results.tsv"
     failed = {line.split("\t")[0] for line in results.read_text().splitlines()
               if line.endswith("\tbuild error")} if results.exists() else set()
     kept = []

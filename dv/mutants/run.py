@@ -16,7 +16,7 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
-BUILD = Path("build/mutants")
+BUILD = Path(os.environ.get("MUTANT_BUILD", "build/mutants"))
 PROBE = """// Mutant run probe
 module spt_mutant_probe;
   initial $display("mutant probe: simulation started");
@@ -123,7 +123,12 @@ def main():
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     ap.add_argument("--timeout", type=float, default=900, help="seconds a run (default 900)")
     ap.add_argument("--sim", default="tools/sim", help="simulation command, as for dv/run_tests.py")
+    ap.add_argument("--build", type=Path, help="work folder (default build/mutants, or MUTANT_BUILD)")
     opt = ap.parse_args()
+    if opt.build:
+        global BUILD
+        BUILD = opt.build
+        os.environ["MUTANT_BUILD"] = str(BUILD)
 
     # Read the tables and select the rows
     rows = read_tsv(HERE / "mutants.tsv", COLUMNS)
