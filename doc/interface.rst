@@ -384,8 +384,11 @@ C/N0 0 and no lock.
    over the carrier table (42) times the CORDIC gain squared (2.7118),
    rounded. ``NBW`` is the noise-bandwidth factor of the channel (Q4.12, see
    `Noise-bandwidth factor`_).
-#. ``pp = pw`` on the first dump of a session, otherwise
-   ``pp = pp + ((pw - pp) >>> MON0.AVG_SHIFT)`` (64 bits signed).
+#. ``pp = pp + ((pw - pp) >>> MON0.AVG_SHIFT)`` (64 bits signed), where the
+   ``pp`` on the right is ``nf`` on the first dump of a session. Starting the
+   average from the floor, not from the first dump's ``pw``, keeps one large
+   noise dump at a handover from holding ``pp`` above ``SIG_THR`` for the
+   ``LOCK_ON`` dumps that a false lock would need.
 #. The signal is present when ``16 * pp > MON0.SIG_THR * nf``.
 #. Code lock. A present dump clears the absence count and increments the
    presence count (saturating at 255). An absent dump does the opposite. Code

@@ -527,16 +527,16 @@ module tb_lp_model_selftest;
     lp.session(9, 8'd3, 1'b1, 4'd5);
     check_step(lp, make_dump(9, 3, 5, 300000, 20000, 200000, 15000, 500000, 30000, 38400,
                              60 * 512 * 256, -123456),
-               1, -122689, 114432669, 16383, 0, 0, -64'sd2071197873456, 64'sd18323200);
+               1, -122689, 114432669, 14841, 0, 0, -64'sd2071197873456, 64'sd18323200);
     check_step(lp, make_dump(9, 3, 5, 310000, -20000, 190000, 15000, -40000, 520000, 38400,
                              60 * 512 * 256, -123456),
-               2, -142675, 114432807, 16404, 1, 0, -64'sd2074558554896, 64'sd40297600);
+               2, -142675, 114432807, 15534, 1, 0, -64'sd2074558554896, 64'sd40297600);
     check_step(lp, make_dump(9, 3, 5, 280000, 25000, 230000, -9000, -510000, -30000, 38400,
                              61 * 512 * 256, -123000),
-               3, -123217, 114432108, 16380, 1, 1, -64'sd2073517500856, 64'sd44867200);
+               3, -123217, 114432108, 15784, 1, 1, -64'sd2073517500856, 64'sd44867200);
     check_step(lp, make_dump(9, 3, 5, 280000, 25000, 230000, -9000, 40000, -500000, 38400,
                              61 * 512 * 256, -123000),
-               4, -133184, 114432102, 16377, 1, 1, -64'sd2075213754616, 64'sd49436800);
+               4, -133184, 114432102, 15974, 1, 1, -64'sd2075213754616, 64'sd49436800);
 
     // Check the record completion and the session filter
     $display("lp_model_selftest: markers and sessions");
@@ -551,7 +551,7 @@ module tb_lp_model_selftest;
     lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
     check("marker gives a record", has_rec, 1);
     check("marker gives no update", has_upd, 0);
-    check("record C/N0", mrec.cn0, 16377);
+    check("record C/N0", mrec.cn0, 15974);
     check("record flags", mrec.flags, 16'h0003);
     check("record chip", mrec.code_chip, 77);
     check("record ccount", mrec.corr_count, 12345);

@@ -689,8 +689,8 @@ package spt_lp_model_pkg;
       // Prompt power and noise floor; a recovery reseeds the average at its first dwell dump
       pw = longint'(mag_p) * longint'(mag_p);
       nf = noise_floor(rec.nsamp, rec.power_ref, cfg[LPW_MON3][15:0]);
-      if (ch.first || (boc && ch.phase == REC_DWELL && ch.dwell_index == 0))
-        ch.prompt_avg = longint'(pw);
+      if (ch.first) ch.prompt_avg = longint'(nf) + ((longint'(pw) - longint'(nf)) >>> avg_shift);
+      else if (boc && ch.phase == REC_DWELL && ch.dwell_index == 0) ch.prompt_avg = longint'(pw);
       else ch.prompt_avg = ch.prompt_avg + ((longint'(pw) - ch.prompt_avg) >>> avg_shift);
 
       // Signal presence and code lock
