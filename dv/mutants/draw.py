@@ -30,7 +30,7 @@ UNITS = [
     ("cor", r"spt_cor(_\w+)?\.sv"),
     ("engine", r"spt_(engine|smp_buf)\.sv"),
     ("lp", r"spt_lp(_\w+)?\.sv"),
-    ("mon", r"spt_mon\.sv"),
+    ("mon", r"spt_mon(_(?!if\b)\w+)?\.sv"),
     ("meas", r"spt_meas\.sv"),
     ("reg", r"spt_reg(_\w+)?\.sv"),
     ("top", r"spt_top\.sv"),
@@ -202,7 +202,7 @@ def candidates():
     out = []
     for path in sorted((ROOT / "rtl").glob("spt_*.sv")):
         unit = next((u for u, pattern in UNITS if re.fullmatch(pattern, path.name)), None)
-        if unit is None:
+        if unit is None or re.search(r"_(pkg|if)\.sv$", path.name):
             continue
         header, reset_depth, depth = False, None, 0
         for num, raw in enumerate(path.read_text().splitlines(), 1):
@@ -253,9 +253,27 @@ def pick_test(unit, file, text):
     return next(test for pattern, test in TESTS[unit] if re.search(pattern, f"{file} {text}"))
 
 
+def changed_lines(since):
+    """(file, line number) of every line of rtl/ added or changed between commit since and HEAD."""
+    done = subprocess.run(["git", "diff", "-U0", since, "HEAD", "--", "rtl/"], cwd=ROOT,
+                          capture_output=True, text=True, check=True)
+    found, path = set(), None
+    for line in done.stdout.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        hunk = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and path:
+            start, count = int(hunk.group(1)), int(hunk.group(2) or "1")
+            found.update((path, n) for n in range(start, start + count))
+    return found
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__)
     ap.add_argument("--dry-run", action="store_true", help="print the new rows, leave the table")
+    ap.add_argument("--add", type=int, default=0,
+                    help="rows to draw beyond the table's share, half in control logic")
+    ap.add_argument("--since", help="with --add, draw only from lines of rtl/ changed since this commit")
     opt = ap.parse_args()
 
     # Read the rows already drawn
@@ -292,31 +310,23 @@ def main():
     print(f"draw: {len(found)} candidate lines, shuffled by shuf with the fixed seed '{SEED}'"
           f" (the same RTL gives the same draw)")
 
-    # Take lines unit by unit in turn until each class has its share
+    # Take lines unit by unit in turn until each class has its share, then the extra rows
     added = []
-    for cls in ("control", "datapath"):
-        have = sum(r["class"] == cls for r in rows)
-        queues = {u: [by_key[k] for k in order if by_key[k][2] == u and by_key[k][3] == cls]
-                  for u, _ in UNITS}
-        while have < PER_CLASS and any(queues.values()):
-            for unit, _ in UNITS:
-                while queues[unit] and have < PER_CLASS:
-                    file, num, _, _, text = queues[unit].pop(0)
-                    if (file, num) in used or (file, text) in olds:
-                        continue
-                    for op in shuffled(OPERATORS, f"{file}:{num}"):
-                        new = mutate(text, op)
-                        if new:
-                            break
-                    else:
-                        continue
-                    row = dict(id=f"m{next_id:03d}", file=file, line=str(num), unit=unit, **{"class": cls},
-                               operator=op, old=text, new=new, test=pick_test(unit, file, text),
-                               status="")
-                    next_id += 1
-                    have += 1
-                    added.append(row)
-                    break
+    draws = [(False, None, {c: PER_CLASS for c in ("control", "datapath")})]
+    if opt.add:
+        changed = changed_lines(opt.since) if opt.since else None
+        if changed is not None:
+            print(f"draw: {len(changed)} lines of rtl/ changed since {opt.since}")
+        draws.append((True, changed, {"control": (opt.add + 1) // 2, "datapath": opt.add // 2}))
+    for extra, changed, shares in draws:
+        for cls in ("control", "datapath"):
+            have = 0 if extra else sum(r["class"] == cls for r in rows)
+            queues = {u: [by_key[k] for k in order if by_key[k][2] == u and by_key[k][3] == cls
+                          and (changed is None or by_key[k][:2] in changed)]
+                      for u, _ in UNITS}
+            draw_class(cls, shares[cls], have, queues, used, olds, added, next_id)
+            next_id = 1 + max([int(r["id"][1:]) for r in rows + added]
+                              + [int(line.split()[2][1:]) for line in left], default=0)
     if sum(r["class"] == "control" for r in rows + added) < PER_CLASS or \
             sum(r["class"] == "datapath" for r in rows + added) < PER_CLASS:
         sys.exit("draw: not enough candidate lines for the table")
@@ -329,6 +339,30 @@ def main():
     lines = HEADER + left + ["\t".join(COLUMNS)] + ["\t".join(r[c] for c in COLUMNS) for r in rows + added]
     TABLE.write_text("\n".join(lines) + "\n")
     print(f"draw: {len(added)} row(s) added to {TABLE.relative_to(ROOT)}, {len(rows) + len(added)} in all")
+
+
+def draw_class(cls, share, have, queues, used, olds, added, next_id):
+    """Take lines of one class, one a unit in turn, until the class has its share."""
+    while have < share and any(queues.values()):
+        for unit, _ in UNITS:
+            while queues[unit] and have < share:
+                file, num, _, _, text = queues[unit].pop(0)
+                if (file, num) in used or (file, text) in olds:
+                    continue
+                for op in shuffled(OPERATORS, f"{file}:{num}"):
+                    new = mutate(text, op)
+                    if new:
+                        break
+                else:
+                    continue
+                added.append(dict(id=f"m{next_id:03d}", file=file, line=str(num), unit=unit,
+                                  **{"class": cls}, operator=op, old=text, new=new,
+                                  test=pick_test(unit, file, text), status=""))
+                used.add((file, num))
+                olds.add((file, text))
+                next_id += 1
+                have += 1
+                break
 
 
 if __name__ == "__main__":
