@@ -62,9 +62,12 @@ include tools/pnr.mk
 
 # Coverage: each testbench built by Verilator with line, branch and cover-point
 # counts (no -march=native), the data merged and annotated by verilator_coverage.
+# The model is compiled at -O0. At the default -Os the loop-processor testbench
+# took over 15 minutes to build on a loaded machine, and its largest generated
+# file compiles in under 2 minutes at -O0. The tests run about 1.6 times slower.
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --coverage-line --coverage-user
+  --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 # Formal proofs: SymbiYosys runs each task of dv/formal/*.sby (Yosys with
 # read_slang, then abc pdr).
