@@ -99,7 +99,8 @@ module spt_lp_filt
   logic signed [    ANGLE_W-1:0] theta_1;
   logic signed [    ANGLE_W-1:0] phase_error_1;
   logic signed [           15:0] disc_1;
-  logic                          hold_q          [       1:8];
+  logic                          hold_q          [       1:9];
+  logic                          fe_zero_1;
   logic signed [           31:0] carrier_rate_1;
   coef_t                         coef_1          [  NUM_COEF];
   logic        [AID_SCALE_W-1:0] aid_scale_1;
@@ -125,7 +126,8 @@ module spt_lp_filt
 
   // Delay lines from stage 2
   state_word_t                   w1_q            [         6];
-  state_word_t                   w2_q            [         6];
+  state_word_t                   w2_q            [         8];
+  state_word_t                   w2_base_7;
   state_word_t                   dll_q           [         3];
   logic signed [    ANGLE_W-1:0] theta_q         [        10];
   logic        [     ADDR_W-1:0] channel_q       [        10];
@@ -178,10 +180,11 @@ module spt_lp_filt
     first_1       <= in_first;
     pilot_1       <= in_pilot;
     theta_1       <= in_theta;
-    phase_error_1 <= in_phase_error;
+    phase_error_1 <= in_hold ? '0 : in_phase_error;
     disc_1        <= in_disc;
     hold_q[1]     <= in_hold;
-    for (int s = 2; s <= 8; s++) begin
+    fe_zero_1     <= in_first || in_hold;
+    for (int s = 2; s <= 9; s++) begin
       hold_q[s] <= hold_q[s-1];
     end
     carrier_rate_1 <= in_carrier_rate;
@@ -208,24 +211,26 @@ module spt_lp_filt
 
   always_ff @(posedge clk) begin
     if (first_1) begin
-      freq_error_2 <= '0;
-      w1_q[0]      <= state_word_t'(carrier_rate_1) <<< RATE_SHIFT;
-      w2_q[0]      <= '0;
-      dll_q[0]     <= '0;
+      w1_q[0]  <= state_word_t'(carrier_rate_1) <<< RATE_SHIFT;
+      w2_q[0]  <= '0;
+      dll_q[0] <= '0;
     end else begin
-      freq_error_2 <= pilot_1 ? theta_step : costas_wrap(theta_step);
-      w1_q[0]      <= ram_rdata.w1;
-      w2_q[0]      <= ram_rdata.w2;
-      dll_q[0]     <= ram_rdata.dll;
+      w1_q[0]  <= ram_rdata.w1;
+      w2_q[0]  <= ram_rdata.w2;
+      dll_q[0] <= ram_rdata.dll;
     end
+    freq_error_2 <= fe_zero_1 ? '0 : pilot_1 ? theta_step : costas_wrap(theta_step);
     for (int t = 0; t < TERMS; t++) begin
       parts_2[t] <= split_product(coef_sel[t].mant, error_sel[t]);
       shift_2[t] <= coef_sel[t].shift;
     end
     for (int s = 1; s < 6; s++) begin
       w1_q[s] <= w1_q[s-1];
+    end
+    for (int s = 1; s < 8; s++) begin
       w2_q[s] <= w2_q[s-1];
     end
+    w2_base_7 <= hold_q[6] ? '0 : w2_q[4];
     for (int s = 1; s < 3; s++) begin
       dll_q[s] <= dll_q[s-1];
     end
@@ -286,7 +291,7 @@ module spt_lp_filt
     end
     dll1_term_q[0] <= term_4[T_DLL1];
     dll1_term_q[1] <= dll1_term_q[0];
-    w2_next_q[0]   <= w2_next_9;
+    w2_next_q[0]   <= hold_q[9] ? w2_q[7] : w2_next_9;
     w2_next_q[1]   <= w2_next_q[0];
     dll_next_q[0]  <= dll_next_6;
     for (int s = 1; s < 5; s++) begin
@@ -332,12 +337,13 @@ module spt_lp_filt
       .sum(rate_sum_7)
   );
 
-  // w2 = w2 + T(PLL_K3, pe) + T(FLL_K2, fe)
+  // w2 = w2 + T(PLL_K3, pe) + T(FLL_K2, fe). A recovery holds w1 and w2: the errors are zero,
+  // w2 is left out of the sum so that w1 keeps its value, and the state keeps the old w2.
   spt_lp_add #(
       .WIDTH(STATE_W)
   ) u_w2_next (
       .clk(clk),
-      .a  (w2_q[5]),
+      .a  (w2_base_7),
       .b  (phase_sum_7),
       .sum(w2_next_9)
   );
