@@ -48,137 +48,149 @@ module spt_lp
   } front_t;
 
   // Engine heads
-  logic                           head_valid          [ MAX_ENGINES];
-  dump_rec_t                      head_rec            [ MAX_ENGINES];
-  logic        [ NUM_ENGINES-1:0] eligible;
-  logic                           grant_valid;
-  logic        [    ENGINE_W-1:0] grant_engine;
-  logic                           take;
-  dump_rec_t                      taken;
+  logic                            head_valid          [        MAX_ENGINES];
+  dump_rec_t                       head_rec            [        MAX_ENGINES];
+  logic        [  NUM_ENGINES-1:0] eligible;
+  logic                            grant_valid;
+  logic        [     ENGINE_W-1:0] grant_engine;
+  logic                            take;
+  dump_rec_t                       taken;
 
   // Session table
-  logic        [   SESSION_W-1:0] session_q           [NUM_CHANNELS];
-  logic        [NUM_CHANNELS-1:0] running_q;
-  logic        [NUM_CHANNELS-1:0] started_q;
-  logic        [     INDEX_W-1:0] sess_index;
+  logic        [    SESSION_W-1:0] session_q           [       NUM_CHANNELS];
+  logic        [ NUM_CHANNELS-1:0] running_q;
+  logic        [ NUM_CHANNELS-1:0] started_q;
+  logic        [      INDEX_W-1:0] sess_index;
 
   // Input stage and PCF vectors
-  logic                           in_valid_q;
-  lp_rec_t                        in_rec_q;
-  held_dump_t                     in_dump_q;
-  acc_set_t                       in_acc_q;
-  logic        [     INDEX_W-1:0] in_index;
-  logic                           in_current;
-  logic                           in_drop;
-  logic                           in_issue;
-  logic                           issue_open;
-  logic                           front_boc;
-  logic        [             7:0] front_pull;
-  logic        [             7:0] front_kappa;
-  logic                           vec_busy;
-  logic                           vec_valid;
-  logic        [       TAG_W-1:0] vec_tag;
-  logic        [      PASS_W-1:0] vec_pass;
-  logic signed [       ACC_W-1:0] vec_re;
-  logic signed [       ACC_W-1:0] vec_im;
+  logic                            in_valid_q;
+  lp_rec_t                         in_rec_q;
+  held_dump_t                      in_dump_q;
+  acc_set_t                        in_acc_q;
+  logic        [      INDEX_W-1:0] in_index;
+  logic                            in_current;
+  logic                            in_drop;
+  logic                            in_issue;
+  logic                            issue_open;
+  logic                            front_boc;
+  logic        [              7:0] front_pull;
+  logic        [              7:0] front_kappa;
+  logic                            vec_busy;
+  logic                            vec_valid;
+  logic        [        TAG_W-1:0] vec_tag;
+  logic        [       PASS_W-1:0] vec_pass;
+  logic signed [        ACC_W-1:0] vec_re;
+  logic signed [        ACC_W-1:0] vec_im;
 
   // Issue and entry pacing
-  logic        [       GAP_W-1:0] issue_gap_q;
-  logic        [       GAP_W-1:0] entry_gap_q;
-  logic        [       TAG_W-1:0] next_tag_q;
-  logic        [         TAG_W:0] inflight_q;
+  logic        [        GAP_W-1:0] issue_gap_q;
+  logic        [        GAP_W-1:0] entry_gap_q;
+  logic        [        TAG_W-1:0] next_tag_q;
+  logic        [          TAG_W:0] inflight_q;
 
   // Configuration fetch
-  logic                           fetch_valid_q;
-  logic        [       TAG_W-1:0] fetch_tag_q;
-  logic                           fetch_done;
-  logic                           fetch_busy;
-  logic                           base_valid;
-  logic        [BASE_INDEX_W-1:0] base_index;
-  logic        [            31:0] base_data;
-  logic                           track_valid;
-  logic        [COEF_INDEX_W-1:0] track_index;
-  coef_t                          track_data;
-  logic                           wide_valid;
-  logic        [COEF_INDEX_W-1:0] wide_index;
-  coef_t                          wide_data;
-  logic                           ext_valid;
-  logic        [ EXT_INDEX_W-1:0] ext_index;
-  logic        [            31:0] ext_data;
+  logic                            fetch_valid_q;
+  logic        [        TAG_W-1:0] fetch_tag_q;
+  logic                            fetch_done;
+  logic                            fetch_busy;
+  logic                            base_valid;
+  logic        [ BASE_INDEX_W-1:0] base_index;
+  logic        [             31:0] base_data;
+  logic                            track_valid;
+  logic        [ COEF_INDEX_W-1:0] track_index;
+  coef_t                           track_data;
+  logic                            wide_valid;
+  logic        [ COEF_INDEX_W-1:0] wide_index;
+  coef_t                           wide_data;
+  logic                            ext_valid;
+  logic        [  EXT_INDEX_W-1:0] ext_index;
+  logic        [             31:0] ext_data;
 
   // Enter the fixed pipeline in issue order
-  logic        [       SLOTS-1:0] slot_fetched_q;
-  logic        [       TAG_W-1:0] enter_tag_q;
-  logic                           enter_marker;
-  logic                           entry;
+  logic        [        SLOTS-1:0] slot_fetched_q;
+  logic        [        TAG_W-1:0] enter_tag_q;
+  logic                            enter_marker;
+  logic                            entry;
 
   // Per-record slots
-  lp_rec_t                        slot_rec_q          [       SLOTS];
-  held_dump_t                     slot_dump_q         [       SLOTS];
-  logic                           slot_first_q        [       SLOTS];
-  lp_cfg_t                        slot_cfg_q          [       SLOTS];
-  coef_t                          slot_track_q        [       SLOTS] [NUM_COEF];
-  coef_t                          slot_wide_q         [       SLOTS] [NUM_COEF];
-  logic        [       SLOTS-1:0] slot_ready_q;
-  logic        [       SLOTS-1:0] slot_live_q;
-  logic        [       SLOTS-1:0] slot_killed_q;
-  logic        [       SLOTS-1:0] slot_front_boc_q;
-  logic        [             7:0] slot_front_kappa_q  [       SLOTS];
-  front_t                         slot_front_q        [       SLOTS];
-  logic signed [     ANGLE_W-1:0] slot_error_q        [       SLOTS];
-  logic signed [            15:0] slot_disc_q         [       SLOTS];
-  mon_answer_t                    slot_answer_q       [       SLOTS];
-  logic        [       SLOTS-1:0] slot_hold_q;
-  logic        [       SLOTS-1:0] slot_rise_q;
+  lp_rec_t                         slot_rec_q          [              SLOTS];
+  held_dump_t                      slot_dump_q         [              SLOTS];
+  logic                            slot_first_q        [              SLOTS];
+  lp_cfg_t                         slot_cfg_q          [              SLOTS];
+  coef_t                           slot_track_q        [              SLOTS] [NUM_COEF];
+  coef_t                           slot_wide_q         [              SLOTS] [NUM_COEF];
+  logic        [        SLOTS-1:0] slot_ready_q;
+  logic        [NOISE_FLOOR_W-1:0] slot_floor_q        [              SLOTS];
+  logic        [        SLOTS-1:0] slot_floor_ready_q;
+  logic        [        SLOTS-1:0] slot_live_q;
+  logic        [        SLOTS-1:0] slot_killed_q;
+  logic        [        SLOTS-1:0] slot_front_boc_q;
+  logic        [              7:0] slot_front_kappa_q  [              SLOTS];
+  front_t                          slot_front_q        [              SLOTS];
+  logic signed [      ANGLE_W-1:0] slot_error_q        [              SLOTS];
+  logic signed [             15:0] slot_disc_q         [              SLOTS];
+  mon_answer_t                     slot_answer_q       [              SLOTS];
+  logic        [        SLOTS-1:0] slot_hold_q;
+  logic        [        SLOTS-1:0] slot_rise_q;
+
+  // Noise floor of each record, started when the fetch reads its NBW
+  logic                            floor_in_valid_q;
+  logic        [        TAG_W-1:0] floor_in_tag_q;
+  logic        [      NSAMP_W-1:0] floor_in_nsamp_q;
+  logic        [      POWER_W-1:0] floor_in_power_q;
+  logic        [        NBW_W-1:0] floor_in_nbw_q;
+  logic                            floor_valid_q       [NOISE_FLOOR_LATENCY];
+  logic        [        TAG_W-1:0] floor_tag_q         [NOISE_FLOOR_LATENCY];
+  logic        [NOISE_FLOOR_W-1:0] floor_out;
 
   // CORDIC, PCF combinations and divider
-  logic                           cordic_out_valid;
-  logic        [PASS_W+TAG_W-1:0] cordic_out_id;
-  logic        [       MAG_W-1:0] cordic_out_mag;
-  logic signed [     ANGLE_W-1:0] cordic_out_angle;
-  logic        [       TAG_W-1:0] cordic_out_tag;
-  logic        [      PASS_W-1:0] cordic_out_pass;
-  logic                           pcf_valid;
-  logic        [       TAG_W-1:0] pcf_tag;
-  front_t                         pcf_front;
-  logic        [       MAG_W-1:0] pcf_early;
-  logic        [       MAG_W-1:0] pcf_late;
-  logic                           div_out_valid;
-  logic        [       TAG_W-1:0] div_out_tag;
-  logic signed [            15:0] div_out_disc;
+  logic                            cordic_out_valid;
+  logic        [ PASS_W+TAG_W-1:0] cordic_out_id;
+  logic        [        MAG_W-1:0] cordic_out_mag;
+  logic signed [      ANGLE_W-1:0] cordic_out_angle;
+  logic        [        TAG_W-1:0] cordic_out_tag;
+  logic        [       PASS_W-1:0] cordic_out_pass;
+  logic                            pcf_valid;
+  logic        [        TAG_W-1:0] pcf_tag;
+  front_t                          pcf_front;
+  logic        [        MAG_W-1:0] pcf_early;
+  logic        [        MAG_W-1:0] pcf_late;
+  logic                            div_out_valid;
+  logic        [        TAG_W-1:0] div_out_tag;
+  logic signed [             15:0] div_out_disc;
 
   // Fixed pipeline
-  logic                           post_valid_q        [ POST_STAGES];
-  logic        [       TAG_W-1:0] post_tag_q          [ POST_STAGES];
-  logic                           post_marker_q       [ POST_STAGES];
-  logic        [       TAG_W-1:0] request_tag;
-  logic signed [     ANGLE_W-1:0] request_error;
-  logic        [       TAG_W-1:0] filter_tag;
-  logic                           filter_hold;
-  coef_t                          filter_coef         [    NUM_COEF];
-  logic                           filter_out_valid;
-  logic signed [            31:0] filter_carrier_rate;
-  logic        [            31:0] filter_code_rate;
-  logic        [       TAG_W-1:0] lock_tag;
-  logic        [ LOCK_TIME_W-1:0] lock_time;
+  logic                            post_valid_q        [        POST_STAGES];
+  logic        [        TAG_W-1:0] post_tag_q          [        POST_STAGES];
+  logic                            post_marker_q       [        POST_STAGES];
+  logic        [        TAG_W-1:0] request_tag;
+  logic signed [      ANGLE_W-1:0] request_error;
+  logic        [        TAG_W-1:0] filter_tag;
+  logic                            filter_hold;
+  coef_t                           filter_coef         [           NUM_COEF];
+  logic                            filter_out_valid;
+  logic signed [             31:0] filter_carrier_rate;
+  logic        [             31:0] filter_code_rate;
+  logic        [        TAG_W-1:0] lock_tag;
+  logic        [  LOCK_TIME_W-1:0] lock_time;
 
   // Retirement
-  logic        [       TAG_W-1:0] retire_tag;
-  logic                           retire;
-  logic                           retire_dump;
-  logic                           retire_marker;
-  logic                           unused_sess_gen;
-  lp_rec_t                        retire_rec;
-  logic        [     INDEX_W-1:0] retire_index;
-  logic                           retire_killed;
-  logic                           retire_boc;
-  logic                           retire_pilot;
-  logic        [             7:0] retire_window;
-  mon_answer_t                    retire_answer;
-  logic                           upd_valid           [ NUM_ENGINES];
-  nco_upd_t                       upd_out;
-  logic                           stat_valid;
-  lp_status_t                     stat_out;
+  logic        [        TAG_W-1:0] retire_tag;
+  logic                            retire;
+  logic                            retire_dump;
+  logic                            retire_marker;
+  logic                            unused_sess_gen;
+  lp_rec_t                         retire_rec;
+  logic        [      INDEX_W-1:0] retire_index;
+  logic                            retire_killed;
+  logic                            retire_boc;
+  logic                            retire_pilot;
+  logic        [              7:0] retire_window;
+  mon_answer_t                     retire_answer;
+  logic                            upd_valid           [        NUM_ENGINES];
+  nco_upd_t                        upd_out;
+  logic                            stat_valid;
+  lp_status_t                      stat_out;
 
   spt_mon_if #(
       .TAG_W(TAG_W)
@@ -387,7 +399,8 @@ module spt_lp
   // Track the fetch, then enter records in issue order once fetched and, for dumps, measured
   assign fetch_done = fetch_valid_q && !fetch_busy;
   assign enter_marker = slot_rec_q[enter_tag_q].kind == REC_MARKER;
-  assign entry = slot_fetched_q[enter_tag_q] && (enter_marker || slot_ready_q[enter_tag_q])
+  assign entry = slot_fetched_q[enter_tag_q]
+              && (enter_marker || (slot_ready_q[enter_tag_q] && slot_floor_ready_q[enter_tag_q]))
               && (entry_gap_q == GAP_W'(RECORD_INTERVAL - 1));
 
   always_ff @(posedge clk) begin
@@ -444,6 +457,54 @@ module spt_lp
     end
     if (wide_valid) begin
       slot_wide_q[fetch_tag_q][wide_index] <= wide_data;
+    end
+  end
+
+  // The noise floor goes to the monitor with the record, because the monitor's first dump of a
+  // session needs it as early as the prompt power
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_in_valid_q <= 1'b0;
+    end else begin
+      floor_in_valid_q <= base_valid && (base_index == BASE_MON3);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    floor_in_tag_q   <= fetch_tag_q;
+    floor_in_nsamp_q <= slot_dump_q[fetch_tag_q].nsamp;
+    floor_in_power_q <= slot_dump_q[fetch_tag_q].power_ref;
+    floor_in_nbw_q   <= base_data[NBW_W-1:0];
+  end
+
+  spt_mon_floor u_floor (
+      .clk      (clk),
+      .nsamp    (floor_in_nsamp_q),
+      .power_ref(floor_in_power_q),
+      .nbw      (floor_in_nbw_q),
+      .floor_8  (floor_out)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NOISE_FLOOR_LATENCY; s++) begin
+        floor_valid_q[s] <= 1'b0;
+      end
+    end else begin
+      floor_valid_q[0] <= floor_in_valid_q;
+      for (int s = 1; s < NOISE_FLOOR_LATENCY; s++) begin
+        floor_valid_q[s] <= floor_valid_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    floor_tag_q[0] <= floor_in_tag_q;
+    for (int s = 1; s < NOISE_FLOOR_LATENCY; s++) begin
+      floor_tag_q[s] <= floor_tag_q[s-1];
+    end
+    if (floor_valid_q[NOISE_FLOOR_LATENCY-1]) begin
+      slot_floor_q[floor_tag_q[NOISE_FLOOR_LATENCY-1]] <= floor_out;
     end
   end
 
@@ -506,13 +567,18 @@ module spt_lp
   // Collect the front results, the discriminator and the monitor answers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_ready_q <= '0;
+      slot_ready_q       <= '0;
+      slot_floor_ready_q <= '0;
     end else begin
       if (in_issue) begin
-        slot_ready_q[next_tag_q] <= 1'b0;
+        slot_ready_q[next_tag_q]       <= 1'b0;
+        slot_floor_ready_q[next_tag_q] <= 1'b0;
       end
       if (pcf_valid) begin
         slot_ready_q[pcf_tag] <= 1'b1;
+      end
+      if (floor_valid_q[NOISE_FLOOR_LATENCY-1]) begin
+        slot_floor_ready_q[floor_tag_q[NOISE_FLOOR_LATENCY-1]] <= 1'b1;
       end
     end
   end
@@ -595,8 +661,7 @@ module spt_lp
     mon_bus.req_side         <= slot_front_q[request_tag].side;
     mon_bus.req_phase_error  <= request_error;
     mon_bus.req_nsamp        <= slot_dump_q[request_tag].nsamp;
-    mon_bus.req_power_ref    <= slot_dump_q[request_tag].power_ref;
-    mon_bus.req_nbw          <= slot_cfg_q[request_tag].nbw;
+    mon_bus.req_floor        <= slot_floor_q[request_tag];
     mon_bus.req_cn0_offset   <= slot_cfg_q[request_tag].cn0_offset;
     mon_bus.req_sat          <= slot_dump_q[request_tag].sat;
     mon_bus.req_sig_thr      <= slot_cfg_q[request_tag].sig_thr;

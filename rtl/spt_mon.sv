@@ -104,7 +104,9 @@ module spt_mon
   logic signed [         LOG_W:0] log_rate_q           [          3:11];
   logic        [  POWER_SQ_W-1:0] power_3;
   logic        [  POWER_SQ_W-1:0] power_q              [           4:5];
+  logic        [     FLOOR_W-1:0] floor_q              [           1:8];
   logic        [     FLOOR_W-1:0] floor_8;
+  logic signed [      DIFF_W-1:0] first_diff_5;
 
   // Cycle slips, sine-BOC tests and recovery
   logic                           slip_big_q           [           2:4];
@@ -269,13 +271,15 @@ module spt_mon
     log_nsamp_2 <= log_code(64'(nsamp_1));
   end
 
-  spt_mon_floor u_floor (
-      .clk      (clk),
-      .nsamp    (mon.req_nsamp),
-      .power_ref(mon.req_power_ref),
-      .nbw      (mon.req_nbw),
-      .floor_8  (floor_8)
-  );
+  // Carry the noise floor, which comes with the request
+  always_ff @(posedge clk) begin
+    floor_q[1] <= mon.req_floor;
+    for (int s = 2; s <= 8; s++) begin
+      floor_q[s] <= floor_q[s-1];
+    end
+  end
+
+  assign floor_8 = floor_q[8];
 
   always_ff @(posedge clk) begin
     power_q[4]  <= power_3;
@@ -330,7 +334,7 @@ module spt_mon
     locks_q[13].code_lock    <= code_lock_next;
   end
 
-  // pp = pp + ((pw - pp) >>> AVG_SHIFT), or pw on the first dump
+  // pp = pp + ((pw - pp) >>> AVG_SHIFT), from the floor on the first dump and from pw at a reseed
   spt_lp_add #(
       .WIDTH   (DIFF_W),
       .SUBTRACT(1'b1)
@@ -341,10 +345,24 @@ module spt_mon
       .sum(power_diff_5)
   );
 
+  // The first dump of a session starts the average from the floor
+  spt_lp_add #(
+      .WIDTH   (DIFF_W),
+      .SUBTRACT(1'b1)
+  ) u_first_diff (
+      .clk(clk),
+      .a  ({1'b0, power_3}),
+      .b  (DIFF_W'(floor_q[3])),
+      .sum(first_diff_5)
+  );
+
   // Choose the operands a stage ahead, which keeps the fan-out of the seed choice off the adder
   always_ff @(posedge clk) begin
     reseed_5 <= reseed_4;
-    if (first_q[5] || reseed_5) begin
+    if (first_q[5]) begin
+      pp_base_6 <= POWER_SQ_W'(floor_q[5]);
+      pp_add_6  <= POWER_SQ_W'(first_diff_5 >>> avg_shift_q[5]);
+    end else if (reseed_5) begin
       pp_base_6 <= power_q[5];
       pp_add_6  <= '0;
     end else begin

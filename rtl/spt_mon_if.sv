@@ -11,49 +11,48 @@ interface spt_mon_if
 );
 
   // Request, one a dump or marker
-  logic                        req_valid;
-  logic                        req_marker;
-  logic        [    TAG_W-1:0] req_tag;
-  logic        [CHANNEL_W-1:0] req_channel;
-  logic                        req_first;
-  logic                        req_boc;
-  logic        [    MAG_W-1:0] req_mag;
-  logic        [    MAG_W-1:0] req_energy_early;
-  logic        [    MAG_W-1:0] req_energy_late;
-  logic        [    MAG_W-1:0] req_side;
-  logic signed [  ANGLE_W-1:0] req_phase_error;
-  logic        [  NSAMP_W-1:0] req_nsamp;
-  logic        [  POWER_W-1:0] req_power_ref;
-  logic        [    NBW_W-1:0] req_nbw;
-  logic signed [         15:0] req_cn0_offset;
-  logic                        req_sat;
-  logic        [          7:0] req_sig_thr;
-  logic        [          3:0] req_avg_shift;
-  logic        [          7:0] req_lock_on;
-  logic        [          7:0] req_lock_off;
-  logic        [         15:0] req_pli_thr;
-  logic        [          7:0] req_slip_thr;
-  boc_cfg_t                    req_boc_cfg;
+  logic                            req_valid;
+  logic                            req_marker;
+  logic        [        TAG_W-1:0] req_tag;
+  logic        [    CHANNEL_W-1:0] req_channel;
+  logic                            req_first;
+  logic                            req_boc;
+  logic        [        MAG_W-1:0] req_mag;
+  logic        [        MAG_W-1:0] req_energy_early;
+  logic        [        MAG_W-1:0] req_energy_late;
+  logic        [        MAG_W-1:0] req_side;
+  logic signed [      ANGLE_W-1:0] req_phase_error;
+  logic        [      NSAMP_W-1:0] req_nsamp;
+  logic        [NOISE_FLOOR_W-1:0] req_floor;
+  logic signed [             15:0] req_cn0_offset;
+  logic                            req_sat;
+  logic        [              7:0] req_sig_thr;
+  logic        [              3:0] req_avg_shift;
+  logic        [              7:0] req_lock_on;
+  logic        [              7:0] req_lock_off;
+  logic        [             15:0] req_pli_thr;
+  logic        [              7:0] req_slip_thr;
+  boc_cfg_t                        req_boc_cfg;
 
   // Response, tagged with its request
-  logic                        rsp_valid;
-  logic        [    TAG_W-1:0] rsp_tag;
-  logic                        rsp_code_lock;
-  logic                        rsp_lock_rise;
-  logic                        rsp_carrier_lock;
-  logic        [         15:0] rsp_cn0;
-  logic                        rsp_sat;
-  logic                        rsp_side_peak;
-  logic                        rsp_slip;
-  logic                        rsp_recovery;
-  logic                        rsp_hold;
-  logic signed [   STEP_W-1:0] rsp_step;
-  logic                        rsp_failed;
-  logic        [          7:0] rsp_kappa;
+  logic                            rsp_valid;
+  logic        [        TAG_W-1:0] rsp_tag;
+  logic                            rsp_code_lock;
+  logic                            rsp_lock_rise;
+  logic                            rsp_carrier_lock;
+  logic        [             15:0] rsp_cn0;
+  logic                            rsp_sat;
+  logic                            rsp_side_peak;
+  logic                            rsp_slip;
+  logic                            rsp_recovery;
+  logic                            rsp_hold;
+  logic signed [       STEP_W-1:0] rsp_step;
+  logic                            rsp_failed;
+  logic        [              7:0] rsp_kappa;
 
   // Kappa of the channel of a dump being issued
-  logic        [CHANNEL_W-1:0] front_channel;
-  logic        [          7:0] front_kappa;
+  logic        [    CHANNEL_W-1:0] front_channel;
+  logic        [              7:0] front_kappa;
 
   modport lp(
       output req_valid,
@@ -68,8 +67,7 @@ interface spt_mon_if
       output req_side,
       output req_phase_error,
       output req_nsamp,
-      output req_power_ref,
-      output req_nbw,
+      output req_floor,
       output req_cn0_offset,
       output req_sat,
       output req_sig_thr,
@@ -110,8 +108,7 @@ interface spt_mon_if
       input req_side,
       input req_phase_error,
       input req_nsamp,
-      input req_power_ref,
-      input req_nbw,
+      input req_floor,
       input req_cn0_offset,
       input req_sat,
       input req_sig_thr,
