@@ -48,8 +48,8 @@ module spt_lp
   } front_t;
 
   // Engine heads
-  logic                            head_valid          [        MAX_ENGINES];
-  dump_rec_t                       head_rec            [        MAX_ENGINES];
+  logic                            head_valid          [ MAX_ENGINES];
+  dump_rec_t                       head_rec            [ MAX_ENGINES];
   logic        [  NUM_ENGINES-1:0] eligible;
   logic                            grant_valid;
   logic        [     ENGINE_W-1:0] grant_engine;
@@ -57,7 +57,7 @@ module spt_lp
   dump_rec_t                       taken;
 
   // Session table
-  logic        [    SESSION_W-1:0] session_q           [       NUM_CHANNELS];
+  logic        [    SESSION_W-1:0] session_q           [NUM_CHANNELS];
   logic        [ NUM_CHANNELS-1:0] running_q;
   logic        [ NUM_CHANNELS-1:0] started_q;
   logic        [      INDEX_W-1:0] sess_index;
@@ -113,34 +113,29 @@ module spt_lp
   logic                            entry;
 
   // Per-record slots
-  lp_rec_t                         slot_rec_q          [              SLOTS];
-  held_dump_t                      slot_dump_q         [              SLOTS];
-  logic                            slot_first_q        [              SLOTS];
-  lp_cfg_t                         slot_cfg_q          [              SLOTS];
-  coef_t                           slot_track_q        [              SLOTS] [NUM_COEF];
-  coef_t                           slot_wide_q         [              SLOTS] [NUM_COEF];
+  lp_rec_t                         slot_rec_q          [       SLOTS];
+  held_dump_t                      slot_dump_q         [       SLOTS];
+  logic                            slot_first_q        [       SLOTS];
+  lp_cfg_t                         slot_cfg_q          [       SLOTS];
+  coef_t                           slot_track_q        [       SLOTS] [NUM_COEF];
+  coef_t                           slot_wide_q         [       SLOTS] [NUM_COEF];
   logic        [        SLOTS-1:0] slot_ready_q;
-  logic        [NOISE_FLOOR_W-1:0] slot_floor_q        [              SLOTS];
+  logic        [NOISE_FLOOR_W-1:0] slot_floor_q        [       SLOTS];
   logic        [        SLOTS-1:0] slot_floor_ready_q;
   logic        [        SLOTS-1:0] slot_live_q;
   logic        [        SLOTS-1:0] slot_killed_q;
   logic        [        SLOTS-1:0] slot_front_boc_q;
-  logic        [              7:0] slot_front_kappa_q  [              SLOTS];
-  front_t                          slot_front_q        [              SLOTS];
-  logic signed [      ANGLE_W-1:0] slot_error_q        [              SLOTS];
-  logic signed [             15:0] slot_disc_q         [              SLOTS];
-  mon_answer_t                     slot_answer_q       [              SLOTS];
+  logic        [              7:0] slot_front_kappa_q  [       SLOTS];
+  front_t                          slot_front_q        [       SLOTS];
+  logic signed [      ANGLE_W-1:0] slot_error_q        [       SLOTS];
+  logic signed [             15:0] slot_disc_q         [       SLOTS];
+  mon_answer_t                     slot_answer_q       [       SLOTS];
   logic        [        SLOTS-1:0] slot_hold_q;
   logic        [        SLOTS-1:0] slot_rise_q;
 
   // Noise floor of each record, started when the fetch reads its NBW
-  logic                            floor_in_valid_q;
-  logic        [        TAG_W-1:0] floor_in_tag_q;
-  logic        [      NSAMP_W-1:0] floor_in_nsamp_q;
-  logic        [      POWER_W-1:0] floor_in_power_q;
-  logic        [        NBW_W-1:0] floor_in_nbw_q;
-  logic                            floor_valid_q       [NOISE_FLOOR_LATENCY];
-  logic        [        TAG_W-1:0] floor_tag_q         [NOISE_FLOOR_LATENCY];
+  logic                            floor_valid;
+  logic        [        TAG_W-1:0] floor_tag;
   logic        [NOISE_FLOOR_W-1:0] floor_out;
 
   // CORDIC, PCF combinations and divider
@@ -160,14 +155,14 @@ module spt_lp
   logic signed [             15:0] div_out_disc;
 
   // Fixed pipeline
-  logic                            post_valid_q        [        POST_STAGES];
-  logic        [        TAG_W-1:0] post_tag_q          [        POST_STAGES];
-  logic                            post_marker_q       [        POST_STAGES];
+  logic                            post_valid_q        [ POST_STAGES];
+  logic        [        TAG_W-1:0] post_tag_q          [ POST_STAGES];
+  logic                            post_marker_q       [ POST_STAGES];
   logic        [        TAG_W-1:0] request_tag;
   logic signed [      ANGLE_W-1:0] request_error;
   logic        [        TAG_W-1:0] filter_tag;
   logic                            filter_hold;
-  coef_t                           filter_coef         [           NUM_COEF];
+  coef_t                           filter_coef         [    NUM_COEF];
   logic                            filter_out_valid;
   logic signed [             31:0] filter_carrier_rate;
   logic        [             31:0] filter_code_rate;
@@ -187,7 +182,7 @@ module spt_lp
   logic                            retire_pilot;
   logic        [              7:0] retire_window;
   mon_answer_t                     retire_answer;
-  logic                            upd_valid           [        NUM_ENGINES];
+  logic                            upd_valid           [ NUM_ENGINES];
   nco_upd_t                        upd_out;
   logic                            stat_valid;
   lp_status_t                      stat_out;
@@ -462,49 +457,24 @@ module spt_lp
 
   // The noise floor goes to the monitor with the record, because the monitor's first dump of a
   // session needs it as early as the prompt power
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      floor_in_valid_q <= 1'b0;
-    end else begin
-      floor_in_valid_q <= base_valid && (base_index == BASE_MON3);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    floor_in_tag_q   <= fetch_tag_q;
-    floor_in_nsamp_q <= slot_dump_q[fetch_tag_q].nsamp;
-    floor_in_power_q <= slot_dump_q[fetch_tag_q].power_ref;
-    floor_in_nbw_q   <= base_data[NBW_W-1:0];
-  end
-
-  spt_mon_floor u_floor (
-      .clk      (clk),
-      .nsamp    (floor_in_nsamp_q),
-      .power_ref(floor_in_power_q),
-      .nbw      (floor_in_nbw_q),
-      .floor_8  (floor_out)
+  spt_mon_floor #(
+      .ID_W(TAG_W)
+  ) u_floor (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (base_valid && (base_index == BASE_MON3)),
+      .in_id       (fetch_tag_q),
+      .in_nsamp    (slot_dump_q[fetch_tag_q].nsamp),
+      .in_power_ref(slot_dump_q[fetch_tag_q].power_ref),
+      .in_nbw      (base_data[NBW_W-1:0]),
+      .out_valid   (floor_valid),
+      .out_id      (floor_tag),
+      .out_floor   (floor_out)
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 0; s < NOISE_FLOOR_LATENCY; s++) begin
-        floor_valid_q[s] <= 1'b0;
-      end
-    end else begin
-      floor_valid_q[0] <= floor_in_valid_q;
-      for (int s = 1; s < NOISE_FLOOR_LATENCY; s++) begin
-        floor_valid_q[s] <= floor_valid_q[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    floor_tag_q[0] <= floor_in_tag_q;
-    for (int s = 1; s < NOISE_FLOOR_LATENCY; s++) begin
-      floor_tag_q[s] <= floor_tag_q[s-1];
-    end
-    if (floor_valid_q[NOISE_FLOOR_LATENCY-1]) begin
-      slot_floor_q[floor_tag_q[NOISE_FLOOR_LATENCY-1]] <= floor_out;
+    if (floor_valid) begin
+      slot_floor_q[floor_tag] <= floor_out;
     end
   end
 
@@ -577,8 +547,8 @@ module spt_lp
       if (pcf_valid) begin
         slot_ready_q[pcf_tag] <= 1'b1;
       end
-      if (floor_valid_q[NOISE_FLOOR_LATENCY-1]) begin
-        slot_floor_ready_q[floor_tag_q[NOISE_FLOOR_LATENCY-1]] <= 1'b1;
+      if (floor_valid) begin
+        slot_floor_ready_q[floor_tag] <= 1'b1;
       end
     end
   end

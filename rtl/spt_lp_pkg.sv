@@ -86,7 +86,6 @@ package spt_lp_pkg;
   localparam int unsigned NOISE_PRODUCT_W = NSAMP_W + NBW_W + POWER_W + NOISE_GAIN_W;
   localparam int unsigned NOISE_FLOOR_SHIFT = NOISE_SHIFT + NBW_FRAC_W;
   localparam int unsigned NOISE_FLOOR_W = NOISE_PRODUCT_W - NOISE_FLOOR_SHIFT;
-  localparam int unsigned NOISE_FLOOR_LATENCY = 8;
   localparam logic signed [STEP_W-1:0] FIRST_OFFSET = -34'sd6442450944;
 
   // Record fields kept from acceptance to retirement

@@ -3,12 +3,21 @@
 module spt_mon_floor
   import spt_pkg::*;
   import spt_lp_pkg::*;
-(
-    input  logic                     clk,
-    input  logic [      NSAMP_W-1:0] nsamp,
-    input  logic [      POWER_W-1:0] power_ref,
-    input  logic [        NBW_W-1:0] nbw,
-    output logic [NOISE_FLOOR_W-1:0] floor_8
+#(
+    parameter int unsigned ID_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               in_valid,
+    input logic [   ID_W-1:0] in_id,
+    input logic [NSAMP_W-1:0] in_nsamp,
+    input logic [POWER_W-1:0] in_power_ref,
+    input logic [  NBW_W-1:0] in_nbw,
+
+    output logic                     out_valid,
+    output logic [         ID_W-1:0] out_id,
+    output logic [NOISE_FLOOR_W-1:0] out_floor
 );
 
   // Two factors first, nsamp * NBW and power_ref * 114, then their product in 8x8 parts
@@ -29,7 +38,13 @@ module spt_mon_floor
   localparam int unsigned PROD_W = NOISE_PRODUCT_W;
   localparam int unsigned LOW_W = 16;
   localparam int unsigned SUM_W = PROD_W - LOW_W;
+  localparam int unsigned LATENCY = 9;
 
+  logic                     valid_q     [     LATENCY];
+  logic [         ID_W-1:0] id_q        [     LATENCY];
+  logic [      NSAMP_W-1:0] nsamp;
+  logic [      POWER_W-1:0] power_ref;
+  logic [        NBW_W-1:0] nbw;
   logic [   NBW_PART_W-1:0] nbw_part_1  [ NSAMP_BYTES];
   logic [       GAIN_W-1:0] gain_1;
   logic [     SCALED_W-1:0] scaled_2;
@@ -44,6 +59,37 @@ module spt_mon_floor
   logic [       PROD_W-1:0] odd_word;
   logic                     unused_low;
   logic [        SUM_W-1:0] sum_7;
+
+  // Carry the valid and the identifier alongside
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < LATENCY; s++) begin
+        valid_q[s] <= 1'b0;
+      end
+    end else begin
+      valid_q[0] <= in_valid;
+      for (int s = 1; s < LATENCY; s++) begin
+        valid_q[s] <= valid_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    id_q[0] <= in_id;
+    for (int s = 1; s < LATENCY; s++) begin
+      id_q[s] <= id_q[s-1];
+    end
+  end
+
+  assign out_valid = valid_q[LATENCY-1];
+  assign out_id    = id_q[LATENCY-1];
+
+  // Register the operands, which come from a slot and a RAM
+  always_ff @(posedge clk) begin
+    nsamp     <= in_nsamp;
+    power_ref <= in_power_ref;
+    nbw       <= in_nbw;
+  end
 
   // Scale the sample count by NBW in 8x16 parts, the power by 128 + 2 - 16
   always_ff @(posedge clk) begin
@@ -125,7 +171,7 @@ module spt_mon_floor
 
   // Take the floor
   always_ff @(posedge clk) begin
-    floor_8 <= NOISE_FLOOR_W'(sum_7 >> (NOISE_FLOOR_SHIFT - LOW_W));
+    out_floor <= NOISE_FLOOR_W'(sum_7 >> (NOISE_FLOOR_SHIFT - LOW_W));
   end
 
 endmodule
