@@ -18,25 +18,29 @@ GATE_THREADS  ?= 2
 GATE_SIM = $(PYTHON) tools/gate_sim $(foreach c,$(GATE_CELLS),--cell $(c)) --threads $(GATE_THREADS)
 
 # Proof of one routed unit ($* in engine, lp, regmeas). ROUTED_UNIT=FOLDER
-# names a copy that holds routed.v, synth.v and files.f; without it the
-# results of make pnr are taken. The unit's RTL list is synthesized again with
-# stages, as the layout's synthesis was, for hints, and the routed netlist is
-# the candidate.
+# names a copy that holds routed.v, synth.v, files.f and, where the RTL has
+# moved on since, src/ with the RTL that was laid out; without it the results
+# of make pnr are taken. That RTL is synthesized again with stages, as the
+# layout's synthesis was, for hints, and the routed netlist is the candidate.
 routed_netlist = $(if $(ROUTED_$(1)),$(ROUTED_$(1))/routed.v,$(call pnr_results,$(1))/6_final.v)
 routed_synth   = $(if $(ROUTED_$(1)),$(ROUTED_$(1))/synth.v,$(PNR_DIR)/$(1)/synth/spt_pnr_$(1).v)
 routed_files   = $(if $(ROUTED_$(1)),$(ROUTED_$(1))/files.f,$(PNR_DIR)/$(1)/files.f)
+routed_src     = $(if $(ROUTED_$(1)),$(wildcard $(ROUTED_$(1))/src))
 define EQUIV_ROUTED
 @for f in $(call routed_netlist,$*) $(call routed_synth,$*) $(call routed_files,$*); do \
   [ -f $$f ] || { echo "ERROR: missing $$f (make pnr-$*, or ROUTED_$*=FOLDER)"; exit 1; }; done
 @mkdir -p $(EQUIV_DIR)/$*
-$(PYTHON) tools/synth --top spt_pnr_$* --sdc $(SYN_SDC) -f $(call routed_files,$*) --reset $(SYNTH_RESET) \
+@sed '/^[[:space:]]*$$/d; $(if $(call routed_src,$*),s#^\([^-+]\)#$(call routed_src,$*)/\1#)' \
+  $(call routed_files,$*) > $(EQUIV_DIR)/$*/files.f
+@echo "equiv: $*: RTL of $(if $(call routed_src,$*),$(call routed_src,$*),the working tree)"
+$(PYTHON) tools/synth --top spt_pnr_$* --sdc $(SYN_SDC) -f $(EQUIV_DIR)/$*/files.f --reset $(SYNTH_RESET) \
   $(foreach l,$(SYNTH_CELL_LIBS),--lib $(l)) $(foreach m,$(SYNTH_MACRO_CELLS),--macro-lib $(ASAP7_LIB_DIR)/$(m).lib) \
   $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') --threads $(EQUIV_THREADS) --paths $(SYNTH_PATHS) \
   --out $(EQUIV_DIR)/$*/synth --stages $(EQUIV_DIR)/$*/synth/stages
 @cmp -s $(EQUIV_DIR)/$*/synth/spt_pnr_$*.v $(call routed_synth,$*) && \
-  echo "equiv: $*: synthesis of the present RTL gives the netlist that was laid out" || \
-  echo "equiv: $*: NOTE: synthesis of the present RTL differs from $(call routed_synth,$*), which was laid out"
-$(EQUIV) -f $(call routed_files,$*) --top spt_pnr_$* --netlist $(call routed_netlist,$*) \
+  echo "equiv: $*: synthesis of that RTL gives the netlist that was laid out" || \
+  echo "equiv: $*: NOTE: synthesis of that RTL differs from $(call routed_synth,$*), which was laid out"
+$(EQUIV) -f $(EQUIV_DIR)/$*/files.f --top spt_pnr_$* --netlist $(call routed_netlist,$*) \
   --stages $(EQUIV_DIR)/$*/synth/stages --work $(EQUIV_DIR)/$*/proof --name routed_$*
 endef
 
