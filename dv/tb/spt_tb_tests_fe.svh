@@ -303,8 +303,8 @@ endclass
 
 // Channels handed over with no signal through a front end, BPSK-R(1) on channel 0
 // and sine-BOC(1,1) on channel 1, at the recommended monitor settings. It repeats
-// the no-signal channel of the filtered sine-BOC C/N0 test, which is known failing
-// for its C/N0, so that a lock on noise cannot hide behind that test's failure.
+// the no-signal channel of the filtered sine-BOC C/N0 test, so that a lock on noise
+// shows apart from that test's C/N0 checks, which are the more fragile.
 class spt_test_no_signal extends spt_test_cn0;
   function new(spt_env env, string name, real filter_hz, int unsigned run_blocks);
     super.new(env, name, filter_hz, 1'b0, run_blocks);
