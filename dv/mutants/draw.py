@@ -8,7 +8,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-from run import find_line
+from run import find_line, squeeze
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
@@ -300,8 +300,12 @@ def main():
         else:
             kept.append(row)
     rows = kept
+    # A drawn line counts as used where it was drawn and where it stands now
     used = {(r["file"], int(r["line"])) for r in rows}
-    olds = {(r["file"], r["old"]) for r in rows}
+    for row in rows:
+        at = find_line((ROOT / row["file"]).read_text().splitlines(), row)[0]
+        used.add((row["file"], at + 1))
+    olds = {(r["file"], squeeze(r["old"])) for r in rows}
 
     # Shuffle every candidate once with the fixed seed
     found = candidates()
@@ -347,7 +351,7 @@ def draw_class(cls, share, have, queues, used, olds, added, next_id):
         for unit, _ in UNITS:
             while queues[unit] and have < share:
                 file, num, _, _, text = queues[unit].pop(0)
-                if (file, num) in used or (file, text) in olds:
+                if (file, num) in used or (file, squeeze(text)) in olds:
                     continue
                 for op in shuffled(OPERATORS, f"{file}:{num}"):
                     new = mutate(text, op)
@@ -359,7 +363,7 @@ def draw_class(cls, share, have, queues, used, olds, added, next_id):
                                   **{"class": cls}, operator=op, old=text, new=new,
                                   test=pick_test(unit, file, text), status=""))
                 used.add((file, num))
-                olds.add((file, text))
+                olds.add((file, squeeze(text)))
                 next_id += 1
                 have += 1
                 break
