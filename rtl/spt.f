@@ -31,6 +31,7 @@ rtl/spt_cor.sv
 rtl/spt_engine.sv
 rtl/spt_lp_add.sv
 rtl/spt_lp_arb.sv
+rtl/spt_lp_intake.sv
 rtl/spt_lp_fetch.sv
 rtl/spt_lp_cfg.sv
 rtl/spt_lp_cordic.sv

@@ -31,13 +31,6 @@ module spt_lp
   localparam int unsigned LOCK_STAGE = RETIRE_STAGE - LOCK_LATENCY;
   localparam int unsigned POST_STAGES = RETIRE_STAGE + 1;
 
-  // Dump fields for the monitor
-  typedef struct packed {
-    logic               sat;
-    logic [NSAMP_W-1:0] nsamp;
-    logic [POWER_W-1:0] power_ref;
-  } held_dump_t;
-
   // Front-end results of a dump for the monitor
   typedef struct packed {
     logic [MAG_W-1:0]          mag;
@@ -48,30 +41,22 @@ module spt_lp
   } front_t;
 
   // Engine heads
-  logic                            head_valid          [ MAX_ENGINES];
-  dump_rec_t                       head_rec            [ MAX_ENGINES];
+  logic                            head_valid          [MAX_ENGINES];
+  dump_rec_t                       head_rec            [MAX_ENGINES];
   logic        [  NUM_ENGINES-1:0] eligible;
   logic                            grant_valid;
   logic        [     ENGINE_W-1:0] grant_engine;
-  logic                            take;
-  dump_rec_t                       taken;
-
-  // Session table
-  logic        [    SESSION_W-1:0] session_q           [NUM_CHANNELS];
-  logic        [ NUM_CHANNELS-1:0] running_q;
-  logic        [ NUM_CHANNELS-1:0] started_q;
   logic        [      INDEX_W-1:0] sess_index;
 
   // Input stage and PCF vectors
-  logic                            in_valid_q;
-  lp_rec_t                         in_rec_q;
-  held_dump_t                      in_dump_q;
-  acc_set_t                        in_acc_q;
+  logic                            in_valid;
+  lp_rec_t                         in_rec;
+  held_dump_t                      in_dump;
+  acc_set_t                        in_acc;
   logic        [      INDEX_W-1:0] in_index;
   logic                            in_current;
-  logic                            in_drop;
+  logic                            in_started;
   logic                            in_issue;
-  logic                            issue_open;
   logic                            front_boc;
   logic        [              7:0] front_pull;
   logic        [              7:0] front_kappa;
@@ -83,10 +68,9 @@ module spt_lp
   logic signed [        ACC_W-1:0] vec_im;
 
   // Issue and entry pacing
-  logic        [        GAP_W-1:0] issue_gap_q;
   logic        [        GAP_W-1:0] entry_gap_q;
-  logic        [        TAG_W-1:0] next_tag_q;
-  logic        [          TAG_W:0] inflight_q;
+  logic        [        TAG_W-1:0] issue_tag;
+  logic        [          TAG_W:0] inflight;
 
   // Configuration fetch
   logic                            fetch_valid_q;
@@ -113,23 +97,23 @@ module spt_lp
   logic                            entry;
 
   // Per-record slots
-  lp_rec_t                         slot_rec_q          [       SLOTS];
-  held_dump_t                      slot_dump_q         [       SLOTS];
-  logic                            slot_first_q        [       SLOTS];
-  lp_cfg_t                         slot_cfg_q          [       SLOTS];
-  coef_t                           slot_track_q        [       SLOTS] [NUM_COEF];
-  coef_t                           slot_wide_q         [       SLOTS] [NUM_COEF];
+  lp_rec_t                         slot_rec_q          [      SLOTS];
+  held_dump_t                      slot_dump_q         [      SLOTS];
+  logic                            slot_first_q        [      SLOTS];
+  lp_cfg_t                         slot_cfg_q          [      SLOTS];
+  coef_t                           slot_track_q        [      SLOTS] [NUM_COEF];
+  coef_t                           slot_wide_q         [      SLOTS] [NUM_COEF];
   logic        [        SLOTS-1:0] slot_ready_q;
-  logic        [NOISE_FLOOR_W-1:0] slot_floor_q        [       SLOTS];
+  logic        [NOISE_FLOOR_W-1:0] slot_floor_q        [      SLOTS];
   logic        [        SLOTS-1:0] slot_floor_ready_q;
   logic        [        SLOTS-1:0] slot_live_q;
   logic        [        SLOTS-1:0] slot_killed_q;
   logic        [        SLOTS-1:0] slot_front_boc_q;
-  logic        [              7:0] slot_front_kappa_q  [       SLOTS];
-  front_t                          slot_front_q        [       SLOTS];
-  logic signed [      ANGLE_W-1:0] slot_error_q        [       SLOTS];
-  logic signed [             15:0] slot_disc_q         [       SLOTS];
-  mon_answer_t                     slot_answer_q       [       SLOTS];
+  logic        [              7:0] slot_front_kappa_q  [      SLOTS];
+  front_t                          slot_front_q        [      SLOTS];
+  logic signed [      ANGLE_W-1:0] slot_error_q        [      SLOTS];
+  logic signed [             15:0] slot_disc_q         [      SLOTS];
+  mon_answer_t                     slot_answer_q       [      SLOTS];
   logic        [        SLOTS-1:0] slot_hold_q;
   logic        [        SLOTS-1:0] slot_rise_q;
 
@@ -155,14 +139,14 @@ module spt_lp
   logic signed [             15:0] div_out_disc;
 
   // Fixed pipeline
-  logic                            post_valid_q        [ POST_STAGES];
-  logic        [        TAG_W-1:0] post_tag_q          [ POST_STAGES];
-  logic                            post_marker_q       [ POST_STAGES];
+  logic                            post_valid_q        [POST_STAGES];
+  logic        [        TAG_W-1:0] post_tag_q          [POST_STAGES];
+  logic                            post_marker_q       [POST_STAGES];
   logic        [        TAG_W-1:0] request_tag;
   logic signed [      ANGLE_W-1:0] request_error;
   logic        [        TAG_W-1:0] filter_tag;
   logic                            filter_hold;
-  coef_t                           filter_coef         [    NUM_COEF];
+  coef_t                           filter_coef         [   NUM_COEF];
   logic                            filter_out_valid;
   logic signed [             31:0] filter_carrier_rate;
   logic        [             31:0] filter_code_rate;
@@ -182,7 +166,7 @@ module spt_lp
   logic                            retire_pilot;
   logic        [              7:0] retire_window;
   mon_answer_t                     retire_answer;
-  logic                            upd_valid           [ NUM_ENGINES];
+  logic                            upd_valid           [NUM_ENGINES];
   nco_upd_t                        upd_out;
   logic                            stat_valid;
   lp_status_t                      stat_out;
@@ -211,65 +195,41 @@ module spt_lp
     assign head_rec[e]   = '0;
   end
 
-  spt_lp_arb #(
-      .NUM_ENGINES(NUM_ENGINES)
-  ) u_arb (
+  spt_lp_intake #(
+      .NUM_ENGINES    (NUM_ENGINES),
+      .RECORD_INTERVAL(RECORD_INTERVAL),
+      .SLOTS          (SLOTS)
+  ) u_intake (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (eligible),
-      .enable      ((!in_valid_q || in_issue || in_drop) && !grant_valid),
+      .eligible    (eligible),
+      .head_valid  (head_valid),
+      .head_rec    (head_rec),
       .grant_valid (grant_valid),
-      .grant_engine(grant_engine)
+      .grant_engine(grant_engine),
+      .sess_valid  (cfg.sess_valid),
+      .sess_channel(cfg.sess_channel),
+      .sess_tag    (cfg.sess_tag),
+      .sess_running(cfg.sess_running),
+      .fetch_free  (!fetch_valid_q || fetch_done),
+      .retire      (retire),
+      .in_valid    (in_valid),
+      .in_current  (in_current),
+      .in_rec      (in_rec),
+      .in_dump     (in_dump),
+      .in_acc      (in_acc),
+      .in_started  (in_started),
+      .in_issue    (in_issue),
+      .issue_tag   (issue_tag),
+      .inflight    (inflight)
   );
 
-  assign take = grant_valid && head_valid[grant_engine];
-  assign taken = head_rec[grant_engine];
-
-  // Check the session, then issue when the pacing, a slot and the fetch allow
-  assign in_index = INDEX_W'(in_rec_q.channel);
-  assign issue_open = issue_gap_q == GAP_W'(RECORD_INTERVAL - 1);
-  assign in_current = running_q[in_index] && (session_q[in_index] == in_rec_q.session);
-  assign in_drop = in_valid_q && !in_current;
-  assign in_issue = in_valid_q && in_current && (!fetch_valid_q || fetch_done) && issue_open
-                 && (inflight_q < (TAG_W + 1)'(SLOTS));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-    end else begin
-      if (take) begin
-        in_valid_q <= 1'b1;
-      end else if (in_drop || in_issue) begin
-        in_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      in_rec_q <= '{
-          kind: taken.kind,
-          channel: taken.channel,
-          session: taken.session,
-          gen: taken.gen,
-          sample : taken.sample,
-          code_rate: taken.code_rate,
-          carrier_rate: taken.carrier_rate,
-          code_chip: taken.code_chip,
-          code_frac: taken.code_frac,
-          carrier_phase: taken.carrier_phase,
-          carrier_cycles: taken.carrier_cycles,
-          sec_index: taken.sec_index,
-          corr_count: taken.corr_count
-      };
-      in_dump_q <= '{sat: |taken.sat, nsamp: taken.nsamp, power_ref: taken.power_ref};
-      in_acc_q <= taken.acc;
-    end
-  end
+  assign in_index = INDEX_W'(in_rec.channel);
+  assign sess_index = INDEX_W'(cfg.sess_channel);
 
   // A dump uses the kappa left by the one before, the pull-in kappa on the first of a session
-  assign mon_bus.front_channel = in_rec_q.channel;
-  assign front_kappa = started_q[in_index] ? mon_bus.front_kappa : front_pull;
+  assign mon_bus.front_channel = in_rec.channel;
+  assign front_kappa = in_started ? mon_bus.front_kappa : front_pull;
 
   spt_lp_vec #(
       .VEVL_ENABLE(VEVL_ENABLE),
@@ -277,9 +237,9 @@ module spt_lp
   ) u_vec (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (in_issue && (in_rec_q.kind == REC_DUMP)),
-      .start_tag  (next_tag_q),
-      .start_acc  (in_acc_q),
+      .start      (in_issue && (in_rec.kind == REC_DUMP)),
+      .start_tag  (issue_tag),
+      .start_acc  (in_acc),
       .start_kappa(front_boc ? front_kappa : '0),
       .busy       (vec_busy),
       .out_valid  (vec_valid),
@@ -289,52 +249,15 @@ module spt_lp
       .out_im     (vec_im)
   );
 
-  // Pace issues and entries, count slots in use
+  // Pace entries into the fixed pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issue_gap_q <= GAP_W'(RECORD_INTERVAL - 1);
       entry_gap_q <= GAP_W'(RECORD_INTERVAL - 1);
-      next_tag_q  <= '0;
-      inflight_q  <= '0;
     end else begin
-      if (in_issue) begin
-        issue_gap_q <= '0;
-      end else if (issue_gap_q != GAP_W'(RECORD_INTERVAL - 1)) begin
-        issue_gap_q <= issue_gap_q + 1'b1;
-      end
       if (entry) begin
         entry_gap_q <= '0;
       end else if (entry_gap_q != GAP_W'(RECORD_INTERVAL - 1)) begin
         entry_gap_q <= entry_gap_q + 1'b1;
-      end
-      if (in_issue) begin
-        next_tag_q <= next_tag_q + 1'b1;
-      end
-      inflight_q <= inflight_q + (TAG_W + 1)'(in_issue) - (TAG_W + 1)'(retire);
-    end
-  end
-
-  // Keep sessions, running flags and first-dump state per channel
-  assign sess_index = INDEX_W'(cfg.sess_channel);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        session_q[c] <= '0;
-      end
-      running_q <= '0;
-      started_q <= '0;
-    end else begin
-      // The next dump of the session finds the state of this one
-      if (in_issue && (in_rec_q.kind == REC_DUMP)) begin
-        started_q[in_index] <= 1'b1;
-      end
-
-      // A session change restarts the channel's state
-      if (cfg.sess_valid) begin
-        session_q[sess_index] <= cfg.sess_tag;
-        running_q[sess_index] <= cfg.sess_running;
-        started_q[sess_index] <= 1'b0;
       end
     end
   end
@@ -355,8 +278,8 @@ module spt_lp
         end
       end
       if (in_issue) begin
-        slot_live_q[next_tag_q]   <= 1'b1;
-        slot_killed_q[next_tag_q] <= cfg.sess_valid && (sess_index == in_index);
+        slot_live_q[issue_tag]   <= 1'b1;
+        slot_killed_q[issue_tag] <= cfg.sess_valid && (sess_index == in_index);
       end
     end
   end
@@ -372,8 +295,8 @@ module spt_lp
       .cfg_word   (cfg.cfg_word),
       .cfg_data   (cfg.cfg_data),
       .rd_start   (in_issue),
-      .rd_channel (in_rec_q.channel),
-      .rd_bank    (in_rec_q.gen[0]),
+      .rd_channel (in_rec.channel),
+      .rd_bank    (in_rec.gen[0]),
       .rd_busy    (fetch_busy),
       .front_boc  (front_boc),
       .front_pull (front_pull),
@@ -410,7 +333,7 @@ module spt_lp
         fetch_valid_q <= 1'b0;
       end
       if (in_issue) begin
-        slot_fetched_q[next_tag_q] <= 1'b0;
+        slot_fetched_q[issue_tag] <= 1'b0;
       end
       if (fetch_done) begin
         slot_fetched_q[fetch_tag_q] <= 1'b1;
@@ -424,18 +347,18 @@ module spt_lp
 
   always_ff @(posedge clk) begin
     if (in_issue) begin
-      fetch_tag_q <= next_tag_q;
+      fetch_tag_q <= issue_tag;
     end
   end
 
   // Fill the slot of the record being fetched
   always_ff @(posedge clk) begin
     if (in_issue) begin
-      slot_rec_q[next_tag_q]         <= in_rec_q;
-      slot_dump_q[next_tag_q]        <= in_dump_q;
-      slot_first_q[next_tag_q]       <= !started_q[in_index];
-      slot_front_boc_q[next_tag_q]   <= front_boc;
-      slot_front_kappa_q[next_tag_q] <= front_kappa;
+      slot_rec_q[issue_tag]         <= in_rec;
+      slot_dump_q[issue_tag]        <= in_dump;
+      slot_first_q[issue_tag]       <= !in_started;
+      slot_front_boc_q[issue_tag]   <= front_boc;
+      slot_front_kappa_q[issue_tag] <= front_kappa;
     end
     if (base_valid || ext_valid) begin
       slot_cfg_q[fetch_tag_q] <= take_ext(
@@ -541,8 +464,8 @@ module spt_lp
       slot_floor_ready_q <= '0;
     end else begin
       if (in_issue) begin
-        slot_ready_q[next_tag_q]       <= 1'b0;
-        slot_floor_ready_q[next_tag_q] <= 1'b0;
+        slot_ready_q[issue_tag]       <= 1'b0;
+        slot_floor_ready_q[issue_tag] <= 1'b0;
       end
       if (pcf_valid) begin
         slot_ready_q[pcf_tag] <= 1'b1;

@@ -88,6 +88,13 @@ package spt_lp_pkg;
   localparam int unsigned NOISE_FLOOR_W = NOISE_PRODUCT_W - NOISE_FLOOR_SHIFT;
   localparam logic signed [STEP_W-1:0] FIRST_OFFSET = -34'sd6442450944;
 
+  // Dump fields for the monitor
+  typedef struct packed {
+    logic               sat;
+    logic [NSAMP_W-1:0] nsamp;
+    logic [POWER_W-1:0] power_ref;
+  } held_dump_t;
+
   // Record fields kept from acceptance to retirement
   typedef struct packed {
     rec_kind_e                       kind;
