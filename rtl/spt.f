@@ -52,6 +52,7 @@ rtl/spt_meas.sv
 rtl/spt_reg_axil.sv
 rtl/spt_reg_glb.sv
 rtl/spt_reg_chan.sv
+rtl/spt_reg_check.sv
 rtl/spt_reg_cmd.sv
 rtl/spt_reg.sv
 rtl/spt_top.sv
