@@ -338,9 +338,11 @@ module spt_cov_engine
       bins boc_m12 = {12};
     }
     cp_integration : coverpoint nsamp {
+      bins below_1ms = {[1 : MS1_LOW - 1]};
       bins ms1 = {[MS1_LOW : MS1_HIGH]};
       bins between = {[MS1_HIGH + 1 : MS20_LOW - 1]};
       bins ms20 = {[MS20_LOW : MS20_HIGH]};
+      bins above_20ms = {[MS20_HIGH + 1 : $]};
     }
     x_modulation_integration : cross cp_modulation, cp_integration;
   endgroup
