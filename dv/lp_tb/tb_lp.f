@@ -18,6 +18,7 @@ rtl/ram/models/fakeram_256x64.sv
 rtl/spt_lp.sv
 rtl/spt_lp_add.sv
 rtl/spt_lp_arb.sv
+rtl/spt_lp_intake.sv
 rtl/spt_lp_cfg.sv
 rtl/spt_lp_cordic.sv
 rtl/spt_lp_div.sv
@@ -35,6 +36,8 @@ rtl/spt_mon_floor.sv
 rtl/spt_mon.sv
 rtl/chk/spt_lp_chk.sv
 rtl/chk/spt_lp_bind.sv
+rtl/chk/spt_lp_hold_chk.sv
+rtl/chk/spt_lp_hold_bind.sv
 dv/model/spt_lp_model_pkg.sv
 dv/lp_tb/spt_lp_tb_pkg.sv
 dv/lp_tb/spt_lp_boc_pkg.sv
