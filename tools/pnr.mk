@@ -22,8 +22,10 @@ PNR_SYNTH = $(PYTHON) tools/synth --top spt_pnr_$(1) --sdc $(SYN_SDC) -f $(PNR_D
 
 # Place and route of one unit. laypnr runs every step (OPENROAD_EXE); the
 # netlist and SDC are laid in as the flow's 1_2_yosys.v and 1_2_yosys.sdc, and
-# -o on both keeps make from running Yosys over them.
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# -o on both keeps make from running Yosys over them. The flow's make runs
+# serially (-j1), because under make -j it looks for 2_1_floorplan.sdc before
+# the floorplan step has written it; units may still run side by side.
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=spt_pnr_$(1) \
   WORK_HOME=$(call pnr_flow,$(1)) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/spt_pnr_$(1).v) \
