@@ -27,7 +27,7 @@ AXI4-Stream, and the host programs the block over AXI4-Lite.
   saturating complex correlators a channel (gated E1, E2, L1, L2, and P, VE,
   VL).
 - BPSK-R(n) and sine-BOC(m,n) with M = 2m/n even from 2 to 12, at code rates
-  up to 10.23 Mcps. MBOC is tracked as sine-BOC(1,1).
+  up to 10.23 Mcps. MBOC (CBOC and TMBOC) is tracked as sine-BOC(1,1).
 - Code RAM of 10,230 chips and a secondary code of up to 2,048 bits a channel,
   loaded by the host, with parity. A parity error stops only its channel.
 - Dumps on the exact code-epoch sample anywhere in a block, integrations of a
@@ -37,16 +37,19 @@ AXI4-Stream, and the host programs the block over AXI4-Lite.
   BPSK-R, Costas or PLL carrier discriminator with FLL assist, a second-order
   carrier-aided DLL and a third-order PLL. NCO updates take effect at the first
   sample of the second block after the dump.
-- Lock monitor with C/N0, phase-lock indicator, a noise floor from the measured
-  input power, the PCF energy test, the VE/VL side-peak watchdog, cycle-slip
-  flags and recovery sweeps over +/-1.5 chips. A record of a sine-BOC channel
-  is held until the dumps after its measurement sample have been judged.
+- Lock monitor with C/N0, phase-lock indicator, the PCF energy test, the VE/VL
+  side-peak watchdog, cycle-slip flags and recovery sweeps over +/-1.5 chips.
+  Its noise floor comes from the measured input power and a noise-bandwidth
+  factor that you program from your front end, and a C/N0 offset takes the
+  signal loss of the front-end filter. A recovery holds the code and carrier
+  filters and clears the watchdog. A record of a sine-BOC channel is held until
+  the dumps after its measurement sample have been judged.
 - Measurement records for every running channel on one sample, with lock time,
   a record FIFO of 85 records and AXI4-Stream backpressure.
 - Shadow configuration with commit and configuration generations, session
-  tags, and a C register header (`include/spt_regs.h`).
+  tags, and a C register header (`include/spt_regs.h`). VERSION reads 1.0.
 - Build options `VEVL_ENABLE` and `SECONDARY_ENABLE`. The default build and the
-  build with both removed are linted, elaborated and tested.
+  build with both removed are linted, elaborated, tested and synthesized.
 
 The specification is [doc/interface.rst](doc/interface.rst), and the review
 table is [doc/design_review.rst](doc/design_review.rst).
@@ -58,34 +61,49 @@ table is [doc/design_review.rst](doc/design_review.rst).
 | `make lint` | Verilator `-Wall` and slang on the default build and the build with both options removed |
 | `make elab` | The synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | Every test in `dv/tests/tests.list` on the simulator, in parallel |
+| `make seeds N=10` | Every test with random stimulus again at `N` seeds derived from its listed one |
 | `make mutants` | Deliberate one-line RTL faults, each run on a copy against its test (`dv/mutants`) |
-| `make coverage`, `make formal` | Line and branch coverage, and the proofs (`dv/cov`, `dv/formal`) |
-| `make synth`, `make synth-small` | Synthesis at the slow corner, full size or one engine (`syn/`) |
+| `make coverage`, `make formal` | Line, branch and cover-point coverage, and the proofs (`dv/cov`, `dv/formal`) |
+| `make synth`, `make synth-small`, `make synth-noopt` | Synthesis at the slow corner: full size, one engine, or full size with both options removed (`syn/`) |
+| `make pnr` | Synthesis, then place and route of the engine, the loop processor with the monitor, and the registers with the measurement unit, each at both corners (`syn/README.rst`) |
+| `make equiv-units`, `make equiv-routed` | Equivalence of the synthesized units and of the routed units with the RTL |
+| `make gate-test`, `make gate-reset` | The one-engine netlist in a top-level tracking test, and leaving reset from unknown values |
 
 CI runs `.ci/run`, which installs its packages and calls `make lint`,
-`make elab`, `make test`, `make formal` and `make mutants`. The tools, their versions and the
-step each one runs are listed in [tools/README.rst](tools/README.rst).
+`make elab`, `make test`, `make formal` and `make mutants`. The tools, their
+versions and the step each one runs are listed in
+[tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 Each figure was measured by the make target named in its row, on the default
-build unless the test sets other parameters.
+build unless the test sets other parameters. Tests run with their listed seeds.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Engine cycles a block, 64 channels, integrations of 1 to 20 ms | at most 4,608 of 5,120 | 4,214 | `make test` (`top_throughput`) |
-| Input samples against correlated samples per channel | equal | equal in all 6,208 records | `make test` (`top_throughput`) |
+| Input samples against correlated samples per channel | equal | equal in every record | `make test` (`top_throughput`) |
 | Dump to NCO update taking effect, every channel dumping in one block | at most two blocks | two blocks, each update at least 6,006 cycles before its apply block | `make test` (`top_update_latency`) |
-| Loop-processor initiation interval | 16 cycles | 16, 128 records in 2,019 cycles | `make test` (`lp_burst`, `lp_boc_burst`) |
-| Pull-in, sine-BOC(1,1), 40 dB-Hz, 500 trials | at least 98% | 100.0% (500 of 500) | `make test` (`lp_pullin`) |
-| Code-error deviation against double precision, eight cases | at most 1.1 | 0.997 to 1.004, no recovery started | `make test` (`lp_accuracy`) |
-| S-curve zero crossings over +/-1 chip, kappa up to 0.5 | one | one unfiltered for M = 2, 4, 12; through 4 MHz one for M = 2, five to seven for M = 4 and 12 | `make test` (`pcf_scurve`) |
-| Slow-corner timing at 2.604 ns | no negative slack | WNS 0 ps, worst path +78 ps | `make synth` |
-| Size, full build | | 545,790 cells (140,177 registers), 46 macros, 176,420 um^2 | `make synth` |
-| Mutants | 30, at most two waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
-| Tests | all pass | 74 passed, 1 known failing | `make test` |
-| Line and branch coverage of the RTL | 90% each | 98.1% of lines, 98.4% of branches, all 9 cover points hit | `make coverage` |
-| Proofs | proved | 8 of 8 proved in full (no bound) | `make formal` |
+| Loop-processor initiation interval | 16 cycles | 16 | `make test` (`lp_burst`, `lp_boc_burst`) |
+| Pull-in, sine-BOC(1,1), 40 dB-Hz, 500 trials | at least 98% | 98.8% (494 of 500) with the recommended monitor settings, 100.0% with the settings of `lp_pullin` | `make test` (`lp_pullin_recommended`, `lp_pullin`) |
+| Code-error deviation against double precision, eight cases | at most 1.1 | 0.991 to 1.001, no recovery started | `make test` (`lp_accuracy`) |
+| S-curve zero crossings over +/-1 chip, kappa up to 0.5 | one | one unfiltered for M = 2, 4, 12 and for CBOC and TMBOC; through 4 MHz one for M = 2, CBOC and TMBOC, five to seven for M = 4 and 12 | `make test` (`pcf_scurve`, `pcf_mboc_cboc`, `pcf_mboc_tmboc`) |
+| C/N0 against the synthesized value, BPSK-R(1) and sine-BOC(1,1), 35 to 45 dB-Hz, 4 MHz and unfiltered | within 1 dB | -0.66 to +0.46 dB | `make test` (`top_cn0_bpsk_filtered`, `top_cn0_bpsk_unfiltered`, `top_cn0_boc_filtered`, `top_cn0_boc_unfiltered`) |
+| Code lock reported by a channel without signal, at least 50 dumps | never | never, 24 channels over 53 or 54 dumps each | `make test` (`top_no_signal_filtered` and the C/N0 tests) |
+| Second-order DLL and third-order PLL at the top level, code error after lock | within 0.05 chip | 0.030 chip at worst, five modulations | `make test` (`top_loop_*`) |
+| Doppler ramp of 50 Hz/s with a slope step, 40 dB-Hz, 4 MHz | lock held, no slip, within 0.05 chip | held for sine-BOC(1,1) (phase error 0.012 cycle mean, 0.012 deviation) and, time-scaled, for BPSK-R(1) and sine-BOC(1,1); missed for BPSK-R(1) at 1 ms and BPSK-R(10) (known issues) | `make test` (`top_dyn_*`) |
+| MBOC tracked as sine-BOC(1,1), code error after lock | within 0.05 chip, no unflagged side peak | 0.023 chip (CBOC), 0.030 chip (TMBOC), no exception | `make test` (`top_mboc_cboc`, `top_mboc_tmboc`) |
+| Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +18.4 ps, +27 ps by the layout estimate | `make synth` |
+| Size, full build | | 551,166 cells (141,970 registers), 46 macros, 177,342 um^2 | `make synth` |
+| Cost of the two build options | | 49,052 cells, 8,926 registers, 6,499 um^2 (3.7%) | `make synth`, `make synth-noopt` |
+| Layout at 384 MHz, per unit | every net routed, no DRC violation, no negative slack at WC and BC | met for the engine, the loop processor and the registers with the measurement unit (figures in `syn/README.rst`) | `make pnr` |
+| Equivalence of netlist and RTL | proved | the eight engines, the loop processor and the registers with the measurement unit proved, and every routed unit; the whole flat netlist gave no answer | `make equiv-units`, `make equiv-routed`, `make equiv` |
+| One-engine netlist in a top-level tracking test | passes | passed, 1,333,671 cycles with no output mismatch, on an earlier RTL (known issues) | `make gate-test` |
+| Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
+| Mutants | 30, at most two waived | 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Tests | all pass | 104 passed, 4 known failing | `make test` |
+| Proofs | proved | 12 of 12, the held-record release bounded at 32 cycles | `make formal` |
+| Line and branch coverage of the RTL | 90% each | no complete run on this RTL (known issues) | `make coverage` |
 
 ## Known issues
 
@@ -93,48 +111,71 @@ Each line gives the issue and its reason.
 
 - The S-curve of sine-BOC(2,1) and sine-BOC(6,1) through a 4 MHz double-sided
   filter has five to seven stable zero crossings over +/-1 chip, against the
-  one the requirements ask for (`pcf_scurve`, kept on the known-failing list).
-  The filter removes most of the main lobes of these signals. The invariant
-  holds with 8 and 20 MHz filters (`pcf_scurve_wide`), and the top-level tests
-  for M = 4 and 12 use such filters.
-- C/N0 reads about 7.5 dB high when the front end band-limits the noise to
-  4 MHz, because the noise floor assumes independent samples.
-- Top-level tracking tests run the DLL as first order (DLL_K2 = 0). A
-  second-order DLL with carrier aiding wound up during pull-in in an early
-  top-level run, when the aiding scale was still 16 bits. The second-order
-  path is checked bit-exactly in the loop-processor tests but was not checked
-  again at the top level.
-- The side-peak watchdog count is not cleared by a recovery, so `WD_THR` and
-  `REC1.WAIT` must leave room for it to drain after a return (stated in the
-  specification). The pull-in run needed WD_THR = 1.5 and WAIT = 80.
-- Found by reading the record-release logic, not by a test: while a channel
-  waits for a release by its session event, a new marker of that channel with
-  a window above 0 may overwrite the held record before it is read.
+  one the requirements ask for (`pcf_scurve`, known failing). The filter
+  removes most of the main lobes of these signals. The invariant holds with 8
+  and 20 MHz filters (`pcf_scurve_wide`), and the top-level tests for M = 4
+  and 12 use such filters.
+- `top_dyn_bpsk1` fails (known failing). The pilot channel reaches carrier lock
+  at dump 50 with a phase error near the 0.08-cycle PLI threshold and loses
+  it. It passes with a 10 Hz wide FLL, with which `top_dyn_boc11` fails the
+  same way, so the wide coefficient set of the test is at its edge.
+- `top_dyn_bpsk10` and `top_dyn_bpsk10_scaled` fail (known failing).
+  BPSK-R(10) through the 4 MHz filter reaches a code error of 0.117 and
+  0.129 chip after lock, against 0.05, and flags false cycle slips. A narrower
+  DLL was not tried.
+- A run of `make seeds N=10` finished two of its ten rounds (264 of 278 runs
+  passed, the rest known failing or listed here). New failures, each with its
+  seed: `top_boc_far_handover` at 44001 reports code lock without the
+  side-peak flag about 0.96 chip off the main peak for about 50 blocks before
+  recovering (cause not yet known); `top_commit_in_slot` at 27001 and 27002
+  expects exactly 4,096 samples in the first integration of a new generation
+  and sees 4,099 and 4,091; `lp_boc_side_peak` at 42001 has one channel that
+  does not end on the main peak; `top_cn0_boc_unfiltered` at 64001, 101 and 103
+  and `top_cn0_boc_filtered` at 101 fail at 35 dB-Hz, where one or two of
+  four sine-BOC channels never report code lock or start a false recovery,
+  and at 101 the filtered 40 dB-Hz channels read +1.1 dB; `top_dyn_boc11_scaled` at
+  71002 flags two records after lock.
+- With the recommended monitor settings, sine-BOC(1,1) at 40 dB-Hz sets the
+  side-peak flag on 3 to 9 of about 75 dumps a channel on the main peak (VE
+  or VL passes |P| on noise), which withholds code lock from about one record
+  in fifteen, and at 35 dB-Hz on 9 to 26 of 41 records. A SLIP_THR of 0.2
+  cycle flags false slips when C/N0 T is about 5. The pull-in margin with
+  these settings is thin (98.8% against 98%), because the energy ratio on the
+  main peak averages about 0.53 against the 0.375 threshold at 40 dB-Hz.
+- The held-record overwrite fixed in the release unit cannot be reached
+  through the loop processor's ports with legal timing. It is shown only by the
+  proof on the release unit, which is bounded (32 cycles, two channels), not by
+  a loop-processor or top-level test.
+- The mailbox proof covers `spt_sch_mbox` alone. That the scheduler applies an
+  update at its block when the session matches, and drops it otherwise, is not
+  proved (it is simulated by the engine tests).
+- `m040` (reset value of `slot_ready_q`) survives every loop-processor test
+  and is waived with its reason. It is thought equivalent, but its
+  equivalence run did not finish.
+- `m032` is proved equivalent by a SymbiYosys miter, because the equivalence
+  checker finds a legal difference at the module's ports and eqy fails on the
+  same partition (`tools/README.rst`).
+- `make coverage` has no complete run on this RTL and is not in CI. A run on a
+  loaded machine built 12 of its 14 testbenches in 40 minutes and finished 17
+  of 92 tests, all passing, with the loop processor at 100.0% of lines and
+  98.7% of branches and the lock monitor at 99.3% and 98.9%. The cover-point
+  holes found so far are listed in `dv/cov/holes.txt` (full 1 ms, between and
+  20 ms integrations, M = 8 and 10, START refused for parity).
+- The full flat netlist was not proved equal to its RTL. Two runs ended
+  without an answer (2,341 and 3,095 s). Every unit is proved, but the sample
+  intake (`spt_smp`) has no layout wrapper, so no unit proof covers it.
+- The gate-level tracking test passed on an RTL from before the monitor and
+  loop-processor changes of this release. The run on the final RTL did not
+  finish on a loaded machine.
+- The per-record carrier-rate bound of `top_boc_pilot_recovery` was raised
+  from 100 Hz to 400 Hz after a run showed loop jitter of up to 215 Hz on
+  61.6 us integrations. The 40-integration lock bound is unchanged.
+- Most top-level tests use short test codes (integrations of 61.6 us), because
+  a 1 ms integration costs about six seconds of simulation a dump. The
+  recommended monitor settings are given for 1 ms.
 - The channel-state RAM cannot be corrupted from the ports, so its parity
   error is tested only at engine level by a fault-injection test
   (`eng_ctx_parity`). The top-level parity test covers the code RAM.
-- Verilator reads freed memory during elaboration when `NUM_ENGINES` is
-  overridden with the loop-processor bind file in the build. The top-level
-  testbench therefore defaults to eight engines, and its tests name smaller
-  builds with a parameter.
-- `spt_lp.sv` (about 625 lines of logic) and `spt_reg_cmd.sv` (601 lines) are
-  just past the 600-line guideline for splitting a module.
-- Equivalent mutants are proved by SymbiYosys miters from reset, not by eqy,
-  because a changed reset value cannot be shown equivalent partition by
-  partition.
-- The timing margin is thin in places: the layout estimate of synthesis meets
-  the clock by 11 ps, and the monitor's threshold products moved by up to
-  250 ps between synthesis runs. Place and route (`make pnr`) has not been run,
-  and hold is not timed before layout.
-- `make coverage` is not in CI yet, and it fails as a target today although
-  its figures pass. `top_mon_regs` expects at least one cycle-slip flag with
-  SLIP_THR = 1, which depends on the random sequence: it passes at its listed
-  seed but fails at seeds 1, 2 and 4 in the simulator and under Verilator's
-  random generator. The coverage builds also leave out the bound checkers,
-  because Verilator 5.052 evaluates `$stable` wrongly on a signal declared in
-  a generate loop (the checkers still run in `make test`).
-- The measurement record FIFO of `spt_meas` is not proved formally, because
-  its depth is fixed in the RTL and has no small size to prove at.
 - The 28-bit accumulators cannot saturate in a 1 to 20 ms integration (the
   bound is 29.1 ms at full scale), which conflicts with the wording of the
   jammer case. The jammer test uses a longer integration.
