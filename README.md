@@ -126,8 +126,15 @@ Each line gives the issue and its reason.
 - A run of `make seeds N=10` finished two of its ten rounds (264 of 278 runs
   passed, the rest known failing or listed here). New failures, each with its
   seed: `top_boc_far_handover` at 44001 reports code lock without the
-  side-peak flag about 0.96 chip off the main peak for about 50 blocks before
-  recovering (cause not yet known); `top_commit_in_slot` at 27001 and 27002
+  side-peak flag about 0.96 to 0.99 chip off the main peak until the watchdog
+  trips at block 340. The loop sits on a real correlation peak of that seed's
+  63-chip random test code, whose periodic autocorrelation at one chip is
+  -21/63: there |P| is 0.37 of the main peak, VE reads 0.70 to 0.80 of |P|
+  and the energy test passes, so the monitor rules of the specification call
+  it a lock, and the block and the model agree. Codes of 1,023 chips and more
+  have sidelobes below 0.07 and are always flagged there. The sine-BOC
+  handover tests should keep only codes whose lag-one autocorrelation is at
+  least -0.14 of the length; `top_commit_in_slot` at 27001 and 27002
   expects exactly 4,096 samples in the first integration of a new generation
   and sees 4,099 and 4,091; `lp_boc_side_peak` at 42001 has one channel that
   does not end on the main peak; `top_cn0_boc_unfiltered` at 64001, 101 and 103
