@@ -383,7 +383,7 @@ C/N0 0 and no lock.
    rounding before the shift. The factor 114 is the mean of ``cos^2 + sin^2``
    over the carrier table (42) times the CORDIC gain squared (2.7118),
    rounded. ``NBW`` is the noise-bandwidth factor of the channel (Q4.12, see
-   `Noise-bandwidth factor`_).
+   Noise-bandwidth factor below).
 #. ``pp = pp + ((pw - pp) >>> MON0.AVG_SHIFT)`` (64 bits signed), where the
    ``pp`` on the right is ``nf`` on the first dump of a session. Starting the
    average from the floor, not from the first dump's ``pw``, keeps one large
@@ -600,7 +600,7 @@ Recommended monitor settings
         - 51
         - A slip is a phase error of 0.2 cycle or more
       * - ``REC0.STEP``, ``REC0.COUNT``
-        - the widest step allowed by `Recovery`_, at most 12,288, and the fewest offsets that cover 3 chips
+        - the widest step allowed by the Recovery rules above, at most 12,288, and the fewest offsets that cover 3 chips
         -
       * - ``REC0.DWELL``, ``REC0.MAX_FAIL``
         - 4, 3
@@ -610,7 +610,7 @@ Recommended monitor settings
         -
       * - ``MON3.NBW``
         - ``round(4096 g)`` for the front end
-        - See `Noise-bandwidth factor`_
+        - See Noise-bandwidth factor in `Lock monitor`_
 
 Measurements
 ------------
@@ -881,7 +881,8 @@ SPACING is 0x8000_0000 or more; for sine-BOC, PULL or TRACK kappa
 ``k`` gives ``M * SPACING * (512 - k) >= 2^32 * (256 - k)`` (Delta outside the
 PCF main peak); or the channel is running and CODE, bits 27:8 of INTEG, or
 bits 0 and 7:4 of MODE differ from the running configuration; or, for
-sine-BOC, the recovery step or count breaks the rule of `Recovery`_. It is
+sine-BOC, the recovery step or count breaks the rule of Recovery in
+`Sine-BOC tracking`_. It is
 refused with cause PARITY when a word it reads has a parity error.
 
 A START is refused with cause CONFIG when no configuration has been committed
