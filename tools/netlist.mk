@@ -46,7 +46,7 @@ endef
 
 # Proof of one unit of the full-size build, synthesized alone under its layout
 # wrapper with the parameters of that build: equiv-unit-engine-E (engine E,
-# 0 to 7), equiv-unit-lp and equiv-unit-regmeas.
+# 0 to 7), equiv-unit-lp, equiv-unit-regmeas and equiv-unit-smp.
 unit_name   = $(firstword $(subst -, ,$(1)))
 unit_params = $(if $(word 2,$(subst -, ,$(1))),-GENGINE_INDEX=$(word 2,$(subst -, ,$(1))))
 equiv-unit-%: check-files
