@@ -97,7 +97,7 @@ synth-small: check-files
 # (tools/README.rst). The routed units are those of make pnr.
 GATE_TEST       ?= top_bpsk1_track
 EQUIV_UNITS     ?= engine lp regmeas
-EQUIV_UNIT_LIST ?= $(addprefix engine-,0 1 2 3 4 5 6 7) lp regmeas
+EQUIV_UNIT_LIST ?= $(addprefix engine-,0 1 2 3 4 5 6 7) lp regmeas smp
 EQUIV_DIR       := $(BUILD)/equiv
 .PHONY: synth-noopt equiv equiv-units equiv-routed gate-test gate-reset
 synth-noopt: check-files

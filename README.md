@@ -97,7 +97,7 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Size, full build | | 551,166 cells (141,970 registers), 46 macros, 177,342 um^2 | `make synth` |
 | Cost of the two build options | | 49,052 cells, 8,926 registers, 6,499 um^2 (3.7%) | `make synth`, `make synth-noopt` |
 | Layout at 384 MHz, per unit | every net routed, no DRC violation, no negative slack at WC and BC | met for the engine, the loop processor and the registers with the measurement unit (figures in `syn/README.rst`) | `make pnr` |
-| Equivalence of netlist and RTL | proved | the eight engines, the loop processor and the registers with the measurement unit proved, and every routed unit; the whole flat netlist gave no answer | `make equiv-units`, `make equiv-routed`, `make equiv` |
+| Equivalence of netlist and RTL | proved | the eight engines, the loop processor, the registers with the measurement unit and the sample intake proved, and every routed unit; the whole flat netlist gave no answer | `make equiv-units`, `make equiv-routed`, `make equiv` |
 | One-engine netlist in a top-level tracking test | passes | passed, 1,333,671 cycles with no output mismatch against the RTL | `make gate-test` |
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
 | Mutants | 30, at most two waived | 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
@@ -169,8 +169,8 @@ Each line gives the issue and its reason.
   holes found so far are listed in `dv/cov/holes.txt` (full 1 ms, between and
   20 ms integrations, M = 8 and 10, START refused for parity).
 - The full flat netlist was not proved equal to its RTL. Two runs ended
-  without an answer (2,341 and 3,095 s). Every unit is proved, but the sample
-  intake (`spt_smp`) has no layout wrapper, so no unit proof covers it.
+  without an answer (2,341 and 3,095 s), so the full-size build is proved unit
+  by unit.
 - The per-record carrier-rate bound of `top_boc_pilot_recovery` was raised
   from 100 Hz to 400 Hz after a run showed loop jitter of up to 215 Hz on
   61.6 us integrations. The 40-integration lock bound is unchanged.
