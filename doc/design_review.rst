@@ -5,7 +5,7 @@ The plan of Sampit-BB was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported only faults they could show with a failing case. A second reading of
 the plan and the requirements added the cases marked R, and a reading of the
-design and of the top-level runs added R-5 to R-8. The table keeps every
+design and of the top-level runs added R-5 to R-10. The table keeps every
 case, the fix that went into the plan or the specification, and the test or
 run that covers it. "Not yet covered" means the covering test does not exist
 yet.
@@ -88,7 +88,7 @@ yet.
      - A sine-BOC record is held for its window dumps. While it waits for release by a session event of its channel, a new marker of that channel with a window above 0 takes the holding slot, so the held record is lost (found by reading the holding logic).
      - high
      - A new marker first releases the held record, with the side-peak flag set and the code-lock flag of the window dumps seen so far, and is then held itself. The specification states it, and a bound assertion checks that every accepted marker of a current session gives exactly one record.
-     - ``lp_boc_release_overwrite`` and its ``_busy``, ``_race``, ``_near`` and ``_burst`` variants, ``top_boc_release_overwrite``, the proof of ``make formal`` on the holding logic and its twin ``formal_lp_hold``.
+     - The bounded proof ``lp_hold`` of ``make formal`` (32 cycles, two channels), which fails on the old logic, its twin ``formal_lp_hold``, and the release unit's bound assertions. ``lp_boc_release_overwrite`` and its ``_busy``, ``_race``, ``_near`` and ``_burst`` variants and ``top_boc_release_overwrite`` exercise the release rules but cannot reach this order through the loop processor's ports with legal timing.
    * - R-6
      - The noise floor is computed from the input power as if samples were independent. Through the 4 MHz front-end filter they are correlated, so the floor is low by the noise-bandwidth factor, C/N0 reads about 7.5 dB high, and every presence, energy, lock and recovery threshold is off by the same factor.
      - high
@@ -104,3 +104,13 @@ yet.
      - medium
      - A recovery clears the watchdog count, and the count stays 0 until tracking resumes.
      - ``lp_model_selftest``, ``lp_pullin_recommended`` (recommended settings, 500 trials).
+   * - R-9
+     - A sine-BOC pilot channel in a recovery sweep visits offsets on noise and on a negative side lobe, where P changes sign. Its PLL integrates those false half-cycle errors, and at 57 dB-Hz (61.6 us integrations) it left the sweep 1.7 to 8.4 kHz off the Doppler and took over 40 integrations to lock again.
+     - medium
+     - A recovery holds the carrier filter states and leaves out the PLL and FLL terms over the same dumps as the DLL hold.
+     - ``top_boc_pilot_recovery``, ``top_boc_pilot_recovery_weak``.
+   * - R-10
+     - The prompt-power average was seeded with the first dump's power. One large noise dump at a handover of a channel without signal (about 2.5% of handovers) kept the average above the presence threshold for the LOCK_ON dumps, and code lock was reported on noise.
+     - high
+     - The average starts from the noise floor on a session's first dump.
+     - ``top_no_signal_filtered``, the no-signal channels of the C/N0 tests, ``lp_model_selftest``.
