@@ -136,9 +136,11 @@ Each line gives the issue and its reason.
   it a lock, and the block and the model agree. Codes of 1,023 chips and more
   have sidelobes below 0.07 and are always flagged there. The sine-BOC
   handover tests should keep only codes whose lag-one autocorrelation is at
-  least -0.14 of the length; `top_commit_in_slot` at 27001 and 27002
-  expects exactly 4,096 samples in the first integration of a new generation
-  and sees 4,099 and 4,091; `lp_boc_side_peak` at 42001 has one channel that
+  least -0.14 of the length; `top_commit_in_slot` at 27001 and 27002,
+  and at its listed seed under Verilator's random draw, holds the first
+  integration of a new generation to 4,096 +/-2 samples and sees 4,099, 4,091
+  and 4,093, while every dump still matches the model, so that bound should
+  follow the channel's code rate instead of a fixed tolerance; `lp_boc_side_peak` at 42001 has one channel that
   does not end on the main peak; `top_cn0_boc_unfiltered` at 64001, 101 and 103
   and `top_cn0_boc_filtered` at 101 fail at 35 dB-Hz, where one or two of
   four sine-BOC channels never report code lock or start a false recovery,
