@@ -105,7 +105,7 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Tests | all pass | 104 passed, 4 known failing | `make test` |
 | CI run (`.ci/run`: lint, elab, test, formal, mutants) in a clean clone | passes | passed in 15 minutes on 8 cores | `.ci/run` |
 | Proofs | proved | 12 of 12, the held-record release bounded at 32 cycles | `make formal` |
-| Line and branch coverage of the RTL | 90% each | no complete run on this RTL (known issues) | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | partial run, 52 of 92 tests: 97.9% of lines, 98.5% of branches (known issues) | `make coverage` |
 
 ## Known issues
 
@@ -166,12 +166,17 @@ Each line gives the issue and its reason.
 - `m032` is proved equivalent by a SymbiYosys miter, because the equivalence
   checker finds a legal difference at the module's ports and eqy fails on the
   same partition (`tools/README.rst`).
-- `make coverage` has no complete run on this RTL and is not in CI. A run on a
-  loaded machine built 12 of its 14 testbenches in 40 minutes and finished 17
-  of 92 tests, all passing, with the loop processor at 100.0% of lines and
-  98.7% of branches and the lock monitor at 99.3% and 98.9%. The cover-point
-  holes found so far are listed in `dv/cov/holes.txt` (full 1 ms, between and
-  20 ms integrations, M = 8 and 10, START refused for parity).
+- `make coverage` has no complete run on this RTL and is not in CI. The
+  top-level tests take 450 to 630 s each in the coverage builds. A run stopped
+  after 52 of its 92 tests (one failing, `top_commit_in_slot`, as above) gave
+  97.9% of lines and 98.5% of branches in total, every unit at 90% or more but
+  the correlator's lines (88.9%, its saturation lines, whose tests had not
+  run) and the RAM wrapper with the package (66.7%), and 58 of 93 cover
+  points. Of the 35 unhit points, 23 are listed holes in `dv/cov/holes.txt`
+  (full integrations of 1 ms, between and 20 ms by modulation, M = 8 and 10,
+  START refused for parity), and 12 are not yet listed: the integration bins
+  above 20 ms, the reduced build, the state-RAM parity stop and the saturated
+  dump, most of whose tests had not run.
 - The full flat netlist was not proved equal to its RTL. Two runs ended
   without an answer (2,341 and 3,095 s), so the full-size build is proved unit
   by unit.
