@@ -33,7 +33,7 @@ help:
 	@echo "make vbuild  Verilator build of the testbench $(TB_F) (top $(TB_TOP))"
 	@echo "make formal  proofs of the dump FIFO, RAM wrapper, AXI4-Lite front end and arbiter (dv/formal)"
 	@echo "make coverage  line and branch coverage of the RTL under Verilator (dv/cov)"
-	@echo "make seeds   every test with random stimulus at N=$(N) seeds derived from its listed one; TEST_ARGS as for test"
+	@echo "make seeds   every test with random stimulus at N=$(N) seeds derived from its listed one (k = SEED_FIRST to N); TEST_ARGS as for test"
 	@echo "make mutants deliberate one-line RTL faults run against their tests (dv/mutants)"
 	@echo "make synth   synthesis of the full-size build at the slow corner (synth-small: one engine)"
 	@echo "make synth-noopt  synthesis of the full-size build with both options removed"
@@ -71,9 +71,10 @@ test:
 
 # Seed sweep: random tests at N further seeds (CI runs the listed seeds only)
 N ?= 10
+SEED_FIRST ?= 1
 .PHONY: seeds
 seeds:
-	$(PYTHON) dv/run_tests.py --sim '$(SIM)' --logdir $(BUILD)/seeds --seeds $(N) $(TEST_ARGS)
+	$(PYTHON) dv/run_tests.py --sim '$(SIM)' --logdir $(BUILD)/seeds --seeds $(N) --seed-first $(SEED_FIRST) $(TEST_ARGS)
 
 vbuild: check-files
 	@[ -f $(TB_F) ] || { echo "ERROR: missing file $(TB_F) (top-level testbench list)"; exit 1; }

@@ -16,11 +16,18 @@ Exit status: 0 if every other test passed, 1 if not, 2 if the lists are bad.
 
 With --seeds N, every test whose stimulus is random runs at N other seeds
 instead of its listed one: 1000 * seed + k for k = 1 to N, so each run can be
-repeated by hand. A test counts as random when a source of its testbench (the
+repeated by hand. --seed-first K starts the sweep at k = K instead of 1, to
+resume an unfinished sweep. The sweep runs round by round (every test at
+k = K, then every test at K + 1, and so on), and within a round the tests
+start longest first, by the time each took in the logs of --times (default
+the log folder); a test without a log there starts first. A test counts as random when a source of its testbench (the
 dv/ files of its filelist and the .svh files of its include folders) draws
 random numbers, or, for a Python test, when the script seeds a generator.
 Tests with fixed stimulus are named and skipped. Logs are NAME.sSEED.log, and
 every failure is printed again at the end with its seed.
+
+SIGINT ends the running simulations at once. SIGTERM lets them finish but
+starts no other, then prints the summary and the runs that did not start.
 """
 import argparse
 import concurrent.futures
@@ -100,13 +107,34 @@ def random_stimulus(args):
     return False, "no random call in " + (script if script.endswith(".py") else "its testbench")
 
 
-def derived_seeds(seed, count):
-    """Seeds of a seed sweep, reproducible from the listed seed."""
-    return [SEED_STRIDE * int(seed) + k for k in range(1, count + 1)]
+def derived_seeds(seed, count, first=1):
+    """Seeds of a seed sweep, reproducible from the listed seed: k = first to count."""
+    return [SEED_STRIDE * int(seed) + k for k in range(first, count + 1)]
+
+
+RUNNER_TIME = re.compile(r"^# runner: .*\(([0-9.]+) s\)\s*$")
+
+
+def past_times(logdir):
+    """Longest time each test took in the runner's logs of a folder, by test name."""
+    times = {}
+    for log in Path(logdir).glob("*.log"):
+        name = log.name.split(".s", 1)[0] if ".s" in log.name else log.stem
+        try:
+            lines = log.read_text(errors="replace").splitlines()
+        except OSError:
+            continue
+        for line in lines[-3:]:
+            match = RUNNER_TIME.match(line)
+            if match:
+                times[name] = max(times.get(name, 0.0), float(match.group(1)))
+    return times
 
 
 running = set()  # process groups of running simulations, ended on interrupt
 running_lock = threading.Lock()
+stopping = threading.Event()  # set by SIGTERM: start no further run
+NOT_STARTED = "not started"
 
 
 def command(args, sim):
@@ -119,6 +147,8 @@ def command(args, sim):
 
 def run_one(name, args, sim, timeout, logdir, logname=None):
     """Run one test; return (passed, reason, seconds)."""
+    if stopping.is_set():
+        return False, NOT_STARTED, 0.0
     log = logdir / f"{logname or name}.log"
     cmd = command(args, sim)
     start = time.monotonic()
@@ -175,7 +205,14 @@ def main():
     ap.add_argument("--logdir", default="build/test", type=Path)
     ap.add_argument("--seeds", type=int, default=0,
                     help="run each test with random stimulus at this many derived seeds")
+    ap.add_argument("--seed-first", type=int, default=1, metavar="K",
+                    help="first derived seed of the sweep, k = K to --seeds (default 1)")
+    ap.add_argument("--times", type=Path,
+                    help="folder of earlier logs that orders each round longest first"
+                         " (default the log folder)")
     opt = ap.parse_args()
+    if opt.seeds > 0 and not 1 <= opt.seed_first <= opt.seeds:
+        sys.exit(f"--seed-first {opt.seed_first} is outside 1 to --seeds {opt.seeds}")
 
     tests = load_tests(ROOT / opt.list)
     known_path = ROOT / opt.known
@@ -198,13 +235,18 @@ def main():
                 swept.append((name, args))
             else:
                 print(f"run_tests: {name} skipped, fixed stimulus ({why})", flush=True)
+        # Order each round longest first to avoid a long tail
+        times = past_times(ROOT / (opt.times or opt.logdir))
+        swept.sort(key=lambda test: -times.get(test[0], float("inf")))
         runs = []
-        for k in range(opt.seeds):
+        for k in range(opt.seeds - opt.seed_first + 1):
             for name, args in swept:
-                seed = derived_seeds(args[2], opt.seeds)[k]
+                seed = derived_seeds(args[2], opt.seeds, opt.seed_first)[k]
                 runs.append((name, [args[0], args[1], str(seed)] + args[3:], f"{name}.s{seed}"))
         if not runs:
             sys.exit(f"no test with random stimulus in {opt.list}")
+        print(f"run_tests: seeds k = {opt.seed_first} to {opt.seeds}, each round longest first"
+              f" ({len(times)} test time(s) from {opt.times or opt.logdir}/)", flush=True)
 
     sim = shlex.split(opt.sim)
     if not os.path.isabs(sim[0]) and "/" in sim[0]:
@@ -216,7 +258,9 @@ def main():
           f" logs in {opt.logdir}/", flush=True)
 
     passed = failed = known_failing = 0
-    failures = []
+    failures, not_started = [], []
+    signal.signal(signal.SIGTERM, lambda _sig, _frame: stopping.set())
+    signal.signal(signal.SIGINT, signal.default_int_handler)
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
     try:
         futures = {pool.submit(run_one, name, args, sim, opt.timeout, logdir, logname): (name, args, logname)
@@ -225,6 +269,9 @@ def main():
             name, args, logname = futures[fut]
             ok, reason, secs = fut.result()
             label = f"{name} seed {args[2]}" if opt.seeds > 0 else name
+            if reason == NOT_STARTED:
+                not_started.append(label)
+                continue
             if ok:
                 passed += 1
                 status = "PASS"
@@ -258,8 +305,13 @@ def main():
 
     if known_failing:
         print(f"known failing: {known_failing} (listed in dv/tests/known_failing.list)")
-    print(f"test: {passed} passed, {failed} failed")
-    return 1 if failed else 0
+    if not_started:
+        print(f"stopped: {len(not_started)} run(s) not started:")
+        for label in not_started:
+            print(f"  {label}")
+    print(f"test: {passed} passed, {failed} failed"
+          + (f", {len(not_started)} not started" if not_started else ""))
+    return 1 if failed or not_started else 0
 
 
 def runs_args(runs, logname):
