@@ -420,6 +420,40 @@ class spt_test_commit_in_slot extends spt_test_exact;
     end
   endfunction
 
+  // Samples an integration of chips can span between dumps prior and last, from
+  // every code rate in force in it. The epoch sample follows the carry of frac
+  // past the epoch end, and frac starts it below one step of the rate, so with
+  // rates between low and high the span n keeps chips / high - 1 < n < chips / low + 1.
+  function void span_bounds(int unsigned c, dump_rec_t prior, dump_rec_t last, int unsigned chips,
+                            output longint lo, output longint hi);
+    longint first_sample, last_sample;
+    real low, high, span;
+    low = real'(prior.code_rate);
+    high = low;
+    if (real'(last.code_rate) < low) low = real'(last.code_rate);
+    if (real'(last.code_rate) > high) high = real'(last.code_rate);
+    first_sample = sample_of(prior.sample);
+    last_sample = sample_of(last.sample);
+
+    // Add the updates applied inside the integration
+    for (int k = 0; k < env.sb.seen_upds[c].size(); k++) begin
+      nco_upd_t u;
+      longint at;
+      u = env.sb.seen_upds[c][k];
+      at = longint'(u.apply_block) * BLOCK_SAMPLES;
+      if (at <= first_sample || at > last_sample) continue;
+      check(u.code_step == 0, $sformatf("channel %0d: code step %0d inside an integration of a BPSK-R channel", c,
+                                        u.code_step));
+      if (real'(u.code_rate) < low) low = real'(u.code_rate);
+      if (real'(u.code_rate) > high) high = real'(u.code_rate);
+    end
+    check(low > 0.0, $sformatf("channel %0d: code rate 0 between samples %0d and %0d", c, first_sample, last_sample));
+    if (low <= 0.0) low = 1.0;
+    span = real'(chips) * TWO_POW_32;
+    lo = longint'($floor(span / high - 1.0)) + 1;
+    hi = longint'($ceil(span / low + 1.0)) - 1;
+  endfunction
+
   virtual task run();
     spt_chan chans[$];
     spt_chan target[2];
@@ -514,6 +548,7 @@ class spt_test_commit_in_slot extends spt_test_exact;
       dump_rec_t recs[$];
       longint unsigned at[$];
       dump_rec_t d[3];
+      longint lo, hi;
       ch = target[t];
       dumps_from(ch.channel, commit_block[t], recs, at);
       check(recs.size() >= 3, $sformatf("channel %0d: %0d dumps from block %0d", ch.channel, recs.size(),
@@ -525,11 +560,20 @@ class spt_test_commit_in_slot extends spt_test_exact;
       check(d[0].gen == gen_before[t] && d[1].gen == gen_before[t] && d[2].gen == gen_before[t] + 4'd1,
             $sformatf("channel %0d: generations %0d %0d %0d after a commit from %0d", ch.channel, d[0].gen, d[1].gen,
                       d[2].gen, gen_before[t]));
-      check(d[1].nsamp >= 2046 && d[1].nsamp <= 2050,
-            $sformatf("channel %0d: integration after the commit slot has %0d samples, want 2048", ch.channel, d[1].nsamp));
-      check(d[2].nsamp >= 4094 && d[2].nsamp <= 4098,
-            $sformatf("channel %0d: first integration of the new generation has %0d samples, want 4096", ch.channel,
-                      d[2].nsamp));
+
+      // One epoch under the old generation, then the new generation's two
+      span_bounds(ch.channel, d[0], d[1], ch.epoch_len, lo, hi);
+      check(d[1].nsamp >= lo && d[1].nsamp <= hi,
+            $sformatf("channel %0d: integration after the commit slot has %0d samples, want %0d to %0d", ch.channel,
+                      d[1].nsamp, lo, hi));
+      note($sformatf("channel %0d: one epoch in %0d samples, bounds %0d to %0d from its code rates", ch.channel,
+                     d[1].nsamp, lo, hi));
+      span_bounds(ch.channel, d[1], d[2], ch.epoch_len * ch.integ_epochs, lo, hi);
+      check(d[2].nsamp >= lo && d[2].nsamp <= hi,
+            $sformatf("channel %0d: first integration of the new generation has %0d samples, want %0d to %0d",
+                      ch.channel, d[2].nsamp, lo, hi));
+      note($sformatf("channel %0d: %0d epochs in %0d samples, bounds %0d to %0d from its code rates", ch.channel,
+                     ch.integ_epochs, d[2].nsamp, lo, hi));
       note($sformatf("channel %0d: dumps at %0d, %0d, %0d: generations %0d %0d %0d, %0d and %0d samples", ch.channel,
                      sample_of(d[0].sample), sample_of(d[1].sample), sample_of(d[2].sample), d[0].gen, d[1].gen,
                      d[2].gen, d[1].nsamp, d[2].nsamp));
