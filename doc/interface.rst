@@ -297,7 +297,11 @@ the loop processor holds for its channel while the record is in the
 pipeline, so a session event that reaches the loop processor within 400
 cycles after the record's transfer on ``dump_bus`` may or may not drop it.
 Which of the two happens is free. A record transferred earlier is judged
-against the old session and one transferred later against the new one.
+against the old session and one transferred later against the new one. A
+record dropped in this window has already passed the lock monitor, so its
+effects on the channel's kappa and cycle-slip bit stand as if it had been
+kept. A dropped marker takes the cycle-slip bit with it, and a dropped dump
+can set the bit or move kappa.
 
 For each dump of a BPSK-R channel it performs the steps below with the
 configuration of the dump's generation, and then emits one NCO update and one
