@@ -20,6 +20,52 @@ class spt_test_boc extends spt_test;
     return ch;
   endfunction
 
+  // Lag-one autocorrelation of a channel's code in chips, the worse of the two
+  // signs that the secondary code can give the wrap from the last chip to the first
+  function int lag_one_corr(spt_chan ch);
+    int inner, wrap;
+    inner = 0;
+    for (int k = 0; k + 1 < int'(ch.code_len); k++) inner += ch.sig.code[k] == ch.sig.code[k + 1] ? 1 : -1;
+    wrap = ch.sig.code[ch.code_len - 1] == ch.sig.code[0] ? 1 : -1;
+    return ch.sig.sec_len > 0 ? inner - 1 : inner + wrap;
+  endfunction
+
+  // Flip chips of a short random code, lowest index first, until its lag-one
+  // autocorrelation is at least -0.14 of its length, and for M above 2 at least
+  // half the break-even value -1/(2M - 1). A sidelobe at one chip is a scaled
+  // copy of the whole correlation, so the energy test passes on it, and only
+  // the main peak's tail on VE or VL can flag it: 1/M of the peak less
+  // (M - 1)/M of the sidelobe, which exceeds |P| only above -1/(2M - 1) (-1/3
+  // for M = 2, noiseless). The filter and the loop's settling point take about
+  // a quarter of that, so a code at -21/63 (seed 44001) locked there unflagged.
+  // Lags of two chips and more lie beyond the tail, and a sweep prefers the
+  // main peak to them. The flips draw no random numbers, so the rest of the
+  // test draws what it drew before.
+  function void limit_lag_one(spt_chan ch);
+    int floor_chips, drawn, flips;
+    real ratio;
+    ratio = 0.5 / real'(2 * ch.boc_m - 1);
+    if (ratio > 0.14) ratio = 0.14;
+    floor_chips = -int'($floor(ratio * real'(ch.code_len)));
+    drawn = lag_one_corr(ch);
+    flips = 0;
+    while (lag_one_corr(ch) < floor_chips) begin
+      int was, chip;
+      was = lag_one_corr(ch);
+      chip = -1;
+      for (int k = 0; k < int'(ch.code_len) && chip < 0; k++) begin
+        ch.sig.code[k] = !ch.sig.code[k];
+        if (lag_one_corr(ch) > was) chip = k;
+        ch.sig.code[k] = !ch.sig.code[k];
+      end
+      if (chip < 0) $fatal(1, "channel %0d: no chip flip raises the lag-one autocorrelation %0d", ch.channel, was);
+      ch.sig.code[chip] = !ch.sig.code[chip];
+      flips++;
+    end
+    note($sformatf("channel %0d: lag-one autocorrelation %0d/%0d, floor %0d, %0d chips flipped to %0d/%0d",
+                   ch.channel, drawn, ch.code_len, floor_chips, flips, lag_one_corr(ch), ch.code_len));
+  endfunction
+
   function string boc_str(spt_chan ch);
     return $sformatf("channel %0d %s (M %0d) %s code %0d/%0d sec %0d, %0d epochs an integration (%0.0f samples), doppler %0d Hz err %0d Hz, code err %0.3f chip, %0.1f dB-Hz",
                      ch.channel, ch.signal_name, ch.boc_m, ch.scn.pilot ? "pilot" : "data", ch.code_len,
@@ -245,6 +291,7 @@ class spt_test_boc_side_peak extends spt_test_boc;
       scn.cn0_cdb = $urandom_range(6600, 6800);
       ch = boc_channel(2 * k + 1, scn, m_of[k], n_of[k], epoch_of[k], epoch_of[k], 0, 1,
                        m_of[k] == 1 ? 0.1 : 0.05);
+      limit_lag_one(ch);
       ch.code_offset = (k == 1 ? -1.0 : 1.0) / real'(ch.boc_m);
       note(boc_str(ch));
       setup_channel(ch);
@@ -323,6 +370,7 @@ class spt_test_boc_far_handover extends spt_test_boc;
         $fatal(1, "scenario randomization failed");
       scn.cn0_cdb = $urandom_range(6500, 6700);
       ch = boc_channel(2 + 3 * k, scn, 1, 1, 63, 63, k == 0 ? 0 : 3, 1, 0.1);
+      limit_lag_one(ch);
       ch.code_offset = k == 0 ? 1.2 : -0.95;
       offset_chips[k] = ch.code_offset;
       note(boc_str(ch));
@@ -331,12 +379,21 @@ class spt_test_boc_far_handover extends spt_test_boc;
       chans.push_back(ch);
     end
 
-    // No signal: every sweep fails; WAIT 12 and MAX_FAIL 2
+    // No signal, so every sweep fails; WAIT 12 and MAX_FAIL 2
     begin
       spt_chan_scn scn;
       scn = new();
       if (!scn.randomize() with { pilot == 1; code_err_mchip == 0; }) $fatal(1, "scenario randomization failed");
+
+      // Keep every sweep failing. At the signals' Doppler the cross-correlation of
+      // 63-chip codes at 65 dB-Hz can pass SIG_THR, so the carrier is moved 400 kHz
+      // away (about 38 dB off it). Noise alone passes SIG_THR 3.0 after a dwell of
+      // two dumps at about one offset in 36, so one sweep in three would end on
+      // noise, and a success followed by a failure idles the channel only after the
+      // run. SIG_THR 8.0 leaves about one offset in 30,000.
+      scn.doppler_hz = 400000;
       empty = boc_channel(4, scn, 1, 1, 63, 63, 0, 1, 0.1);
+      empty.cfg[CH_MON0 / 4][7:0] = 8'd128;
       empty.cfg[W_REC1][7:0] = 8'd12;
       empty.cfg[W_REC0][31:28] = 4'd2;
       note({boc_str(empty), ", no signal"});

@@ -477,6 +477,7 @@ class spt_test_boc_pilot_recovery extends spt_test_boc;
         $fatal(1, "scenario randomization failed");
       scn.cn0_cdb = cn0_low == 0 ? $urandom_range(6500, 6700) : $urandom_range(cn0_low, cn0_low + 100);
       ch = boc_channel(2 + 3 * k, scn, 1, 1, 63, 63, k == 0 ? 0 : 3, 1, 0.1);
+      limit_lag_one(ch);
       ch.set_recommended_monitor();
       ch.code_offset = offsets[k];
       check(ch.cfg[CH_COEF_WIDE / 4 + COEF_DLL_K2] == 0 && ch.cfg[CH_COEF_WIDE / 4 + COEF_PLL_K3] == 0 &&
