@@ -526,7 +526,12 @@ Recovery
    signal present, the first one on a tie, and tracking resumes. Because a
    code step is limited to 2 chips, the return is made in two updates, the
    first stepping half the distance (arithmetic shift right by one, in chips
-   times 2^32) and the second the rest, and the dump after each is skipped. A sweep
+   times 2^32) and the second the rest, and the dump after each is skipped.
+   The dump skipped after the second return step also clears code lock and its
+   presence and absence counts, so code lock (and with it carrier lock) is
+   reported again only after ``LOCK_ON`` present dumps at the new offset. The
+   presence counts run on through the sweep, and without this a return to an
+   offset where noise passed the presence test would report lock at once. A sweep
    without such an offset fails and the sweep starts again. The channel goes
    idle with cause RECOVERY_FAILED, and raises the interrupt, when
    ``REC0.MAX_FAIL`` sweeps in a row have failed, or when that many recoveries
