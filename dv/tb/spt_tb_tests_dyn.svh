@@ -32,6 +32,8 @@ class spt_test_loop_dyn extends spt_test_boc;
   int unsigned cn0_low;
   int unsigned cn0_high;
   int unsigned kappa_step;
+  // Dumps to set code and carrier lock (MON0.LOCK_ON)
+  int unsigned lock_on;
 
   // Handover errors
   int          doppler_err_max;
@@ -58,6 +60,7 @@ class spt_test_loop_dyn extends spt_test_boc;
     super.new(env, name);
     integ_epochs = 1;
     kappa_step = 8;
+    lock_on = 4;
     doppler_err_max = 40;
     code_err_max = 150;
     dynamics = 1'b0;
@@ -70,9 +73,14 @@ class spt_test_loop_dyn extends spt_test_boc;
   function void short_signal(string kind);
     case (kind)
       "bpsk1": set_signal(0, 1, 63, 4.0e6, 0.25, 6400, 6600);
+      // The 4 MHz filter flattens the peak, and the wide DLL takes about seven
+      // dumps to bring a handover error of 0.15 chip within 0.05. At 73 dB-Hz
+      // four dumps each of code and carrier lock come sooner, so eight each
+      // hold the switch to the narrow track DLL until the pull-in is done.
       "bpsk10": begin
         set_signal(0, 10, 511, 4.0e6, 0.45, 7300, 7500);
         carrier_hz = CARRIER_L5;
+        lock_on = 8;
       end
       "boc11": begin
         set_signal(1, 1, 63, 4.0e6, 0.1, 6500, 6700);
@@ -163,14 +171,36 @@ class spt_test_loop_dyn extends spt_test_boc;
     if ($test$plusargs("WIDE_INTEGRATORS")) wide = loop_bw(3, 0.05 / t, 2, 0.02 / t, 2, 0.05 / t);
   endfunction
 
-  // Bandwidths of a receiver at 1 ms, times the time scale. The track PLL has
-  // the Bn T of the short tests (0.025), and the DLL the 2 Hz of an aided loop.
-  // Carrier lock can come before the wide PLL has settled its frequency, and
-  // the third-order PLL starts from w2 = 0. With an FLL of 10 Hz a data channel
-  // reached the track set 7.6 Hz off and lost carrier lock, so the FLL is 20 Hz.
+  // Bandwidths of a receiver at 1 ms, times the time scale.
+  //
+  // The third-order track PLL starts from w2 = 0 at carrier lock, while the
+  // truth already ramps at 50 Hz/s, and then meets the slope step of 100 Hz/s.
+  // Both act as steps in the ramp, and the phase error they leave scales with
+  // 1 / Bn^2. At 25 Hz it reached 0.09 cycle against the PLI threshold of 0.08,
+  // so the track PLL is 45 Hz (Bn T 0.045). A dump-level simulation of these
+  // loops and of the PLI rule at 40 dB-Hz lost carrier lock in 0.1 to 0.2% of
+  // channels at 45 Hz, against 8 to 10% at 25 Hz. Its thermal jitter is 0.011
+  // cycle. The wide PLL has the same bandwidth, so the switch adds no step in
+  // bandwidth. The same simulation gave the wide FLL no influence between 10
+  // and 20 Hz at this PLL, and 15 Hz is used.
+  //
+  // The DLLs are carrier aided, so they see no dynamics. BPSK-R(10) through the
+  // 4 MHz filter keeps 0.375 of its prompt amplitude, and its discriminator
+  // slope is 0.22 per chip against 1.8 unfiltered. The floating-point model
+  // gives it 0.6 chip a dump of code noise at 40 dB-Hz, against 0.09 for
+  // BPSK-R(1), and no bias, since the filtered peak is symmetric. The 10 Hz and
+  // 2 Hz loops of the other signals would let it wander 0.07 chip, so both of
+  // its DLLs are 0.5 Hz, which leaves about 0.02 chip at the end of a run.
   function void dynamics_loops();
-    wide = scale_bw(loop_bw(2, 35.0, 1, 20.0, 1, 10.0), time_scale);
-    track = scale_bw(loop_bw(3, 25.0, 0, 0.0, 2, 2.0), time_scale);
+    real wide_dll, track_dll;
+    wide_dll = 10.0;
+    track_dll = 2.0;
+    if (m == 0 && n == 10) begin
+      wide_dll = 0.5;
+      track_dll = 0.5;
+    end
+    wide = scale_bw(loop_bw(2, 45.0, 1, 15.0, 1, wide_dll), time_scale);
+    track = scale_bw(loop_bw(3, 45.0, 0, 0.0, 2, track_dll), time_scale);
   endfunction
 
   function string signal_str();
@@ -206,7 +236,15 @@ class spt_test_loop_dyn extends spt_test_boc;
       ch.sig.rate_step_time = step_time;
       ch.sig.doppler_rate_after = ramp_after_hz_s;
     end
+    // Monitor as recommended for 1 ms. Carrier lock, and with it the switch to
+    // the track set, follows four phase-good dumps, which the dynamics loops
+    // reach 13 to 22 dumps after the handover, well before the slope step.
+    // SLIP_THR stays at 0.2 cycle for every signal. BPSK-R(10) through 4 MHz
+    // has C/N0 T of 3.7 at 40 dB-Hz, and its phase error passes 0.2 cycle on
+    // 0.6 to 0.8% of dumps from noise alone, and still on 0.1% at 0.24 cycle,
+    // the highest threshold below the Costas range of 0.25.
     recommended_monitor(ch);
+    ch.cfg[CH_MON0 / 4][23:16] = 8'(lock_on);
     design_coefs(ch, CH_COEF_TRACK / 4, track, m != 0 ? ch.slope_track : ch.slope);
     design_coefs(ch, CH_COEF_WIDE / 4, wide, m != 0 ? ch.slope_wide : ch.slope);
     return ch;
