@@ -124,6 +124,7 @@ module spt_mon
   logic                           reported_13;
   logic                           rec_recovering_2;
   logic                           rec_recovering_13;
+  logic                           rec_returning_12;
   logic                           rec_hold_15;
   logic signed [      STEP_W-1:0] rec_step_15;
   logic                           rec_recovery_15;
@@ -460,6 +461,10 @@ module spt_mon
       lock_on_q[12],
       lock_off_q[12]
     );
+    // The presence counts ran on through the sweep, so restart them at the new offset
+    if (rec_returning_12) begin
+      code_count_next = '0;
+    end
   end
 
   assign code_present_next = code_count_next.present;
@@ -604,6 +609,7 @@ module spt_mon
       .side_trip_13   (side_trip_13),
       .recovering_2   (rec_recovering_2),
       .recovering_13  (rec_recovering_13),
+      .returning_12   (rec_returning_12),
       .reseed_4       (reseed_4),
       .hold_15        (rec_hold_15),
       .step_15        (rec_step_15),

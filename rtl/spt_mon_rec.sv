@@ -29,6 +29,9 @@ module spt_mon_rec
     output logic recovering_2,
     output logic recovering_13,
 
+    // Dump skipped after the second return step, which restarts code lock
+    output logic returning_12,
+
     // Reseed of the prompt average at the first dwell dump
     output logic reseed_4,
 
@@ -124,6 +127,7 @@ module spt_mon_rec
   logic        [NUM_CHANNELS-1:0] active_q;
   logic        [             7:0] kappa_used_q      [    4:DECIDE];
   logic                           recovering_q      [        5:13];
+  logic                           returning_q       [        5:12];
 
   // Values prepared from the state before the monitor answers
   logic signed [      PROD_W-1:0] best_product_5;
@@ -231,6 +235,16 @@ module spt_mon_rec
   end
 
   assign recovering_13 = recovering_q[13];
+
+  // Flag the dump that follows the second step of a return, also the return of a failed sweep
+  always_ff @(posedge clk) begin
+    returning_q[5] <= boc_q[4] && (state_q[4].phase == PH_MOVE_SKIP2);
+    for (int s = 6; s <= 12; s++) begin
+      returning_q[s] <= returning_q[s-1];
+    end
+  end
+
+  assign returning_12 = returning_q[12];
 
   // The flag of the channel's previous dump stands long before this dump, because dumps of one
   // channel are two blocks apart

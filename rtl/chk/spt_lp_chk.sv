@@ -37,17 +37,23 @@ module spt_lp_chk
     input logic entry,
 
     // results into the slots
-    input logic             div_valid,
-    input logic [TAG_W-1:0] div_tag,
-    input logic             mon_req_valid,
-    input logic             mon_rsp_valid,
-    input logic [TAG_W-1:0] mon_rsp_tag,
-    input logic             mon_dump_answer,
-    input logic             mon_rsp_hold,
-    input logic             mon_rsp_code_lock,
-    input logic             filter_in_valid,
-    input logic [TAG_W-1:0] filter_tag,
-    input logic             filter_out_valid,
+    input logic                 div_valid,
+    input logic [    TAG_W-1:0] div_tag,
+    input logic                 mon_req_valid,
+    input logic                 mon_req_marker,
+    input logic [    TAG_W-1:0] mon_req_tag,
+    input logic [CHANNEL_W-1:0] mon_req_channel,
+    input logic                 mon_req_first,
+    input logic [          7:0] mon_req_lock_on,
+    input logic                 mon_rsp_valid,
+    input logic                 mon_rsp_recovery,
+    input logic [    TAG_W-1:0] mon_rsp_tag,
+    input logic                 mon_dump_answer,
+    input logic                 mon_rsp_hold,
+    input logic                 mon_rsp_code_lock,
+    input logic                 filter_in_valid,
+    input logic [    TAG_W-1:0] filter_tag,
+    input logic                 filter_out_valid,
 
     // retirement and outputs
     input logic                        retire,
@@ -64,25 +70,37 @@ module spt_lp_chk
   localparam int unsigned FETCH_READS = NUM_COEF;
   localparam int unsigned SESSION_WINDOW = 400;
   localparam int unsigned TIME_W = 32;
+  localparam int unsigned NUM_CHANNELS = NUM_ENGINES * CHANNELS_PER_ENGINE;
 
-  logic                   dump_ready     [MAX_ENGINES];
-  logic [NUM_ENGINES-1:0] upd_vector;
-  logic                   in_waiting;
-  logic [    COUNT_W-1:0] since_issue_q;
-  logic [    COUNT_W-1:0] stolen_q;
-  logic                   issued_once_q;
-  logic [    COUNT_W-1:0] fetch_cycles_q;
-  logic [    COUNT_W-1:0] fetch_writes_q;
-  logic [      SLOTS-1:0] live_q;
-  logic [      SLOTS-1:0] disc_seen_q;
-  logic [      SLOTS-1:0] mon_seen_q;
-  logic [      SLOTS-1:0] boc_dump_q;
-  logic [  CHANNEL_W-1:0] channel_q      [      SLOTS];
+  logic                    dump_ready     [ MAX_ENGINES];
+  logic [ NUM_ENGINES-1:0] upd_vector;
+  logic                    in_waiting;
+  logic [     COUNT_W-1:0] since_issue_q;
+  logic [     COUNT_W-1:0] stolen_q;
+  logic                    issued_once_q;
+  logic [     COUNT_W-1:0] fetch_cycles_q;
+  logic [     COUNT_W-1:0] fetch_writes_q;
+  logic [       SLOTS-1:0] live_q;
+  logic [       SLOTS-1:0] disc_seen_q;
+  logic [       SLOTS-1:0] mon_seen_q;
+  logic [       SLOTS-1:0] boc_dump_q;
+  logic [   CHANNEL_W-1:0] channel_q      [       SLOTS];
 
   // Cycle of each record's transfer from its engine
-  logic [     TIME_W-1:0] now_q;
-  logic [     TIME_W-1:0] taken_at_q;
-  logic [     TIME_W-1:0] slot_taken_q   [      SLOTS];
+  logic [      TIME_W-1:0] now_q;
+  logic [      TIME_W-1:0] taken_at_q;
+  logic [      TIME_W-1:0] slot_taken_q   [       SLOTS];
+
+  // Dumps in the monitor, and dumps since each channel's last return from a sweep
+  logic [   CHANNEL_W-1:0] mon_channel_q  [       SLOTS];
+  logic                    mon_first_q    [       SLOTS];
+  logic [     COUNT_W-1:0] mon_lock_on_q  [       SLOTS];
+  logic [NUM_CHANNELS-1:0] recovering_q;
+  logic [     COUNT_W-1:0] since_return_q [NUM_CHANNELS];
+  logic [   CHANNEL_W-1:0] answer_channel;
+  logic                    answer_first;
+  logic                    answer_return;
+  logic                    answer_early;
 
   for (genvar e = 0; e < MAX_ENGINES; e++) begin : g_ready
     assign dump_ready[e] = grant_valid && (grant_engine == (CHANNEL_W - SLOT_W)'(e));
@@ -209,6 +227,43 @@ module spt_lp_chk
   a_no_lock_in_recovery :
   assert property (@(posedge clk) disable iff (!rst_n)
     mon_dump_answer && mon_rsp_hold |-> !mon_rsp_code_lock);
+
+  // Code lock restarts at a return from a sweep, so it needs LOCK_ON present dumps there
+  a_no_lock_after_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_dump_answer && answer_early |-> !mon_rsp_code_lock);
+
+  assign answer_channel = mon_channel_q[mon_rsp_tag];
+  assign answer_first = mon_first_q[mon_rsp_tag];
+  assign answer_return = !answer_first && recovering_q[answer_channel] && !mon_rsp_recovery;
+  assign answer_early = !answer_first && !answer_return
+      && ({1'b0, since_return_q[answer_channel]} + 1'b1 < {1'b0, mon_lock_on_q[mon_rsp_tag]});
+
+  always_ff @(posedge clk) begin
+    if (mon_req_valid && !mon_req_marker) begin
+      mon_channel_q[mon_req_tag] <= mon_req_channel;
+      mon_first_q[mon_req_tag]   <= mon_req_first;
+      mon_lock_on_q[mon_req_tag] <= mon_req_lock_on;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recovering_q <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        since_return_q[c] <= '1;
+      end
+    end else if (mon_dump_answer) begin
+      recovering_q[answer_channel] <= mon_rsp_recovery;
+      if (answer_first) begin
+        since_return_q[answer_channel] <= '1;
+      end else if (answer_return) begin
+        since_return_q[answer_channel] <= '0;
+      end else if (since_return_q[answer_channel] != '1) begin
+        since_return_q[answer_channel] <= since_return_q[answer_channel] + 1'b1;
+      end
+    end
+  end
 
   // Count cycles since the last issue and RAM cycles that writes took
   always_ff @(posedge clk) begin
