@@ -789,6 +789,7 @@ module tb_lp #(
   `include "tb_lp_lock_tests.svh"
   `include "tb_lp_pullin.svh"
   `include "tb_lp_release_tests.svh"
+  `include "tb_lp_monitor_tests.svh"
 
   // Test selection
   initial begin
@@ -820,6 +821,7 @@ module tb_lp #(
       "lp_pullin_recommended": test_pullin_recommended();
       "lp_accuracy": test_accuracy();
       "lp_lock_time": test_lock_time();
+      "lp_monitor_rates": test_monitor_rates();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(200);
