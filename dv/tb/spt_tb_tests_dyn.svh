@@ -237,8 +237,9 @@ class spt_test_loop_dyn extends spt_test_boc;
       ch.sig.doppler_rate_after = ramp_after_hz_s;
     end
     // Monitor as recommended for 1 ms. Carrier lock, and with it the switch to
-    // the track set, follows four phase-good dumps, which the dynamics loops
-    // reach 13 to 22 dumps after the handover, well before the slope step.
+    // the track set, follows four phase-good dumps. In the dynamics tests at
+    // their listed seeds that is 8 to 33 ms after the handover, before the
+    // slope step.
     // SLIP_THR stays at 0.2 cycle for every signal. BPSK-R(10) through 4 MHz
     // has C/N0 T of 3.7 at 40 dB-Hz, and its phase error passes 0.2 cycle on
     // 0.6 to 0.8% of dumps from noise alone, and still on 0.1% at 0.24 cycle,
