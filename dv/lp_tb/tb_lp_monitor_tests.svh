@@ -292,11 +292,12 @@
       end
       $display("%s", $sformatf({"monitor rates main: cn0 %.1f, flagged dumps a channel min %0d median %0d ",
                 "max %0d of about %0d; recoveries by trigger wait %0d, lock lost %0d, energy %0d, watchdog %0d; channels that never ",
-                "reported code lock %0d, idled %0d, on the main peak at the end %0d of %0d"},
+                "reported code lock %0d, idled %0d, on the main peak at the end %0d of %0d; code lock ",
+                "reported more than 0.25 chip off on %0d dumps (%0d channels)"},
                cn0, min_of(flagged_counts), median_of(flagged_counts), max_of(flagged_counts),
                dumps - settle, starts_by_trigger[TRIGGER_WAIT], starts_by_trigger[TRIGGER_LOST],
                starts_by_trigger[TRIGGER_ENERGY], starts_by_trigger[TRIGGER_WATCHDOG], never_locked,
-               idled, end_on_main, NUM_CHANNELS));
+               idled, end_on_main, NUM_CHANNELS, side_locked_dumps, side_locked_channels));
     end else begin
       $display("%s", $sformatf({"monitor rates side: cn0 %.1f, handover at +/-%.3f chip: first side-peak ",
                 "flag at dump min %0d median %0d max %0d (%0d channels); recovery started at dump min %0d median %0d ",

@@ -708,6 +708,13 @@ package spt_lp_model_pkg;
         if (ch.code_absent_count >= lock_off) ch.code_lock = 1'b0;
       end
 
+      // Restart code lock on the dump skipped after the second return step
+      if (boc && ch.phase == REC_MOVE_SKIP2) begin
+        ch.code_present_count = 0;
+        ch.code_absent_count = 0;
+        ch.code_lock = 1'b0;
+      end
+
       // Phase-lock indicator and carrier lock
       carrier_before = ch.carrier_lock;
       pe_abs = 24'(pe < 0 ? -int'(pe) : int'(pe)) << 8;
