@@ -473,8 +473,11 @@ Kappa ramp
 Energy test
    The kappa = 0 combination ``q_E = max(0, |E1| + |E2| - 2 |c|)`` (and
    ``q_L`` likewise) gives the PCF energy ``pe = q_E^2 + q_L^2`` of a dump.
-   Its average ``pa`` is kept like ``pp`` (seeded on the first dump of a
-   session, then ``pa = pa + ((pe - pa) >>> MON0.AVG_SHIFT)``). A dump passes
+   Its average is ``pa = pa + ((pe - pa) >>> MON0.AVG_SHIFT)``, where the
+   ``pa`` on the right is 0 on the first dump of a session. Like ``pp``, which
+   starts from the floor, ``pa`` starts from nothing, so one large noise draw
+   of ``pe`` on a side peak cannot pass the test for the first dumps while
+   ``pp`` is still rising. A dump passes
    when ``16 pa >= MON2.ENERGY_THR * pp``. Passing and failing dumps drive
    their own presence and absence counts with ``MON0.LOCK_ON`` and
    ``MON0.LOCK_OFF``, like code lock. The test is clean while it has not
