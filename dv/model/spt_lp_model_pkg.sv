@@ -902,11 +902,11 @@ package spt_lp_model_pkg;
       lock_off = cfg[LPW_MON0][31:24];
       avg_shift = cfg[LPW_MON0][11:8];
 
-      // PCF energy and its average
+      // PCF energy and its average, which starts from zero
       q_early = pcf_energy_term(rec.acc[CORR_E1], rec.acc[CORR_E2]);
       q_late = pcf_energy_term(rec.acc[CORR_L1], rec.acc[CORR_L2]);
       energy = q_early * q_early + q_late * q_late;
-      if (ch.first) ch.energy_avg = energy;
+      if (ch.first) ch.energy_avg = energy >>> avg_shift;
       else ch.energy_avg = ch.energy_avg + ((energy - ch.energy_avg) >>> avg_shift);
       lhs = 80'(ch.energy_avg) * 16;
       rhs = 80'(cfg[LPW_MON2][7:0]) * 80'(ch.prompt_avg);
