@@ -65,7 +65,7 @@ module spt_mon_pcf
 
   logic                             valid_q         [ 1:LAST];
   logic        [        ADDR_W-1:0] channel_q       [ 1:LAST];
-  logic                             first_q         [    1:7];
+  logic                             first_q         [    1:3];
   logic        [               3:0] avg_shift_q     [    1:7];
   logic        [               7:0] lock_on_q       [   1:12];
   logic        [               7:0] lock_off_q      [   1:12];
@@ -92,7 +92,6 @@ module spt_mon_pcf
   // Energy and its average
   logic        [      SQUARE_W-1:0] square_early_3;
   logic        [      SQUARE_W-1:0] square_late_3;
-  logic        [      ENERGY_W-1:0] energy_q        [    6:7];
   pcf_state_t                       old_q           [   4:12];
   logic signed [        DIFF_W-1:0] energy_diff_7;
   logic        [      ENERGY_W-1:0] avg_base_8;
@@ -141,8 +140,10 @@ module spt_mon_pcf
     for (int s = 2; s <= 8; s++) begin
       energy_thr_q[s] <= energy_thr_q[s-1];
     end
+    for (int s = 2; s <= 3; s++) begin
+      first_q[s] <= first_q[s-1];
+    end
     for (int s = 2; s <= 7; s++) begin
-      first_q[s]     <= first_q[s-1];
       avg_shift_q[s] <= avg_shift_q[s-1];
     end
     for (int s = 2; s <= 12; s++) begin
@@ -229,11 +230,9 @@ module spt_mon_pcf
     for (int s = 5; s <= 12; s++) begin
       old_q[s] <= old_q[s-1];
     end
-    energy_q[6] <= energy_5;
-    energy_q[7] <= energy_q[6];
   end
 
-  // pa = pa + ((pe - pa) >>> AVG_SHIFT), or pe on the first dump
+  // pa = pa + ((pe - pa) >>> AVG_SHIFT), from zero on the first dump, whose old state reads zero
   spt_lp_add #(
       .WIDTH   (DIFF_W),
       .SUBTRACT(1'b1)
@@ -244,10 +243,9 @@ module spt_mon_pcf
       .sum(energy_diff_7)
   );
 
-  // Choose the operands a stage ahead, which keeps the fan-out of first off the adder
   always_ff @(posedge clk) begin
-    avg_base_8 <= first_q[7] ? energy_q[7] : old_q[7].energy_avg;
-    avg_add_8  <= first_q[7] ? '0 : ENERGY_W'(energy_diff_7 >>> avg_shift_q[7]);
+    avg_base_8 <= old_q[7].energy_avg;
+    avg_add_8  <= ENERGY_W'(energy_diff_7 >>> avg_shift_q[7]);
   end
 
   spt_lp_add #(
