@@ -426,13 +426,16 @@ Noise-bandwidth factor
    modulation, channels of one front end can need different values.
 
    The front-end filter also removes part of the signal's own power before it
-   reaches the block, and the block cannot see that loss. ``MON3.CN0_OFFSET``
+   reaches the block, and the noise outside its pass band that the replica
+   would otherwise collect, and the block cannot see either. ``MON3.CN0_OFFSET``
    adds a signed correction to every C/N0 estimate (dB-Hz times 256). To
    report C/N0 at the antenna side of the filter, you program
-   ``round(256 * 10 log10(1 / h))``, where ``h`` is the power of the prompt
-   correlation peak through the filter divided by its power without it, as
-   your front-end design gives it for the channel's modulation. Leave it 0 to
-   report C/N0 as seen at the block's input.
+   ``round(256 * 10 log10(g / (g_w h)))``. Here ``h`` is the power of the
+   prompt correlation peak through the filter divided by its power without it,
+   as your front-end design gives it for the channel's modulation, and
+   ``g_w = sum over k of rho(k)`` is the noise-bandwidth factor of the front
+   end alone (the ``g`` of a replica much narrower than the filter). Leave it
+   0 to report C/N0 as seen at the block's input.
 
 For BPSK-R the PCF energy test, the side-peak watchdog and recovery are
 bypassed, because E2 and L2 are always zero, and code lock rests on signal
