@@ -134,8 +134,9 @@ mutants:
 
 # Line and branch coverage of the RTL, and the proofs
 .PHONY: coverage formal
+COV_JOBS ?= $(NPROC)
 coverage: check-files
 	$(PYTHON) dv/cov/run_cov.py --build '$(COV_BUILD)' --vcov '$(VERILATOR_COVERAGE)' \
-	  --out $(BUILD)/cov -j $(NPROC)
+	  --opt-fast '$(COV_OPT_FAST)' --out $(BUILD)/cov -j $(COV_JOBS)
 formal:
 	$(PYTHON) dv/formal/run_formal.py --sby '$(SBY)' --out $(BUILD)/formal -j $(NPROC)

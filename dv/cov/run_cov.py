@@ -3,13 +3,15 @@
 run their tests of dv/tests/tests.list, merge the data and report."""
 import argparse
 import collections
-import concurrent.futures
 import hashlib
 import os
+import queue as queue_module
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -43,17 +45,30 @@ def log(text):
 # Test selection
 
 def read_runs(path):
-    """Coverage runs that differ from tests.list: name -> (plusargs to set, reason)."""
+    """Coverage runs that differ from tests.list: name -> (plusargs to set, or None to leave it out, reason)."""
     runs = {}
     for num, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
         fields = [f.strip() for f in line.split("|")]
-        if len(fields) != 3 or not fields[2]:
-            sys.exit(f"{path}:{num}: want 'name | +plusargs | reason': {line}")
-        runs[fields[0]] = (fields[1].split(), fields[2])
+        words = fields[1].split() if len(fields) == 3 else []
+        left_out = words == ["out"]
+        if len(fields) != 3 or not fields[2] or not words or not (left_out or all(w.startswith("+") for w in words)):
+            sys.exit(f"{path}:{num}: want 'name | +plusargs or out | reason': {line}")
+        runs[fields[0]] = (None if left_out else words, fields[2])
     return runs
+
+
+def read_durations(path):
+    """CPU seconds of each build and test in a previous run, to start the longest first."""
+    found = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2 and not line.startswith("#"):
+                found[words[0]] = float(words[1])
+    return found
 
 
 def read_leave_out(path):
@@ -145,22 +160,57 @@ def build_key(flist, top, params):
     return f"{top}_{hashlib.sha1(text.encode()).hexdigest()[:8]}"
 
 
+RUNNING = set()
+
+
+def stop_children(signum, _frame):
+    """Stop every build and test still running, and leave with a failure."""
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    log(f"run_cov: stopped by signal {signum}; the run failed")
+    os._exit(128 + signum)
+
+
 def run_logged(cmd, logfile, timeout):
-    """Run a command with its output in logfile; return (exit code or None on timeout, seconds)."""
+    """Run a command with its output in logfile.
+
+    Returns (exit code or None on timeout, wall seconds, CPU seconds of the
+    command and the processes it waited for).
+    """
     start = time.monotonic()
+    cpu = 0.0
     with open(logfile, "w") as out:
         out.write(f"# command: {shlex.join(cmd)}\n")
         out.flush()
         try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL, timeout=timeout)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            code = None
+            proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as err:
             out.write(f"# cannot start {cmd[0]}: {err.strerror}\n")
-            code = 127
-    return code, time.monotonic() - start
+            return 127, time.monotonic() - start, cpu
+        RUNNING.add(proc.pid)
+        # Reap the child here rather than through Popen, to read its CPU time
+        code = None
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                proc.returncode = code
+                cpu = usage.ru_utime + usage.ru_stime
+                break
+            if time.monotonic() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                _, _, usage = os.wait4(proc.pid, 0)
+                proc.returncode = -9
+                cpu = usage.ru_utime + usage.ru_stime
+                out.write(f"# stopped after {timeout:.0f} s\n")
+                break
+            time.sleep(0.5)
+        RUNNING.discard(proc.pid)
+    return code, time.monotonic() - start, cpu
 
 
 def test_verdict(logfile, code):
@@ -250,6 +300,22 @@ def unit_of(path):
     return next((name for name, prefixes in UNITS if path.startswith(prefixes)), "Other")
 
 
+def read_low_units(path):
+    """Units allowed below the target: name -> reason."""
+    units = {}
+    if not path.exists():
+        return units
+    names = {name for name, _ in UNITS} | {"Other"}
+    for num, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [f.strip() for f in line.split("|")]
+        if len(fields) != 2 or not all(fields) or fields[0] not in names:
+            sys.exit(f"{path}:{num}: want 'unit | reason', with a unit of the summary: {line}")
+        units[fields[0]] = fields[1]
+    return units
+
+
 def read_exclusions(path):
     """Exclusions: (file, text on the line, reason), each with a reason."""
     rules = []
@@ -289,6 +355,8 @@ def main():
     ap = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     ap.add_argument("--build", required=True,
                     help="coverage build command; gets --top-module, -Mdir, -f, -G and -j")
+    ap.add_argument("--opt-fast", default="",
+                    help="optimization of each testbench's evaluation code, as TOP:LEVEL words (tb_top:-O1)")
     ap.add_argument("--vcov", default="verilator_coverage", help="coverage merge and report command")
     ap.add_argument("--out", default="build/cov", type=Path)
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
@@ -300,6 +368,8 @@ def main():
     ap.add_argument("names", nargs="*", help="run only these tests (the figures then cover them alone)")
     opt = ap.parse_args()
     start = time.monotonic()
+    signal.signal(signal.SIGTERM, stop_children)
+    signal.signal(signal.SIGINT, stop_children)
 
     out = opt.out if opt.out.is_absolute() else ROOT / opt.out
     for sub in ("obj", "logs", "data"):
@@ -331,19 +401,21 @@ def main():
     plan = []
     tops = {flist: defaults(flist, top) for flist, top in BENCHES.items()}
     for name, (flist, top, seed, *extra) in tests:
+        if name in runs and runs[name][0] is None:
+            log(f"run_cov: {name} left out ({runs[name][1]})")
+            continue
         params = build_params(extra, tops[flist])
         plusargs = [a for a in extra if a.startswith("+")]
         if name in runs:
             plusargs = set_plusargs(plusargs, runs[name][0])
+            log(f"run_cov: {name} runs with {' '.join(runs[name][0])} ({runs[name][1]})")
         plan.append((name, flist, top, seed, params, plusargs))
     builds = {}
     for name, flist, top, seed, params, plusargs in plan:
         builds.setdefault(build_key(flist, top, params), (flist, top, params))
     log(f"run_cov: {len(plan)} test(s) on {len(builds)} build(s), {opt.jobs} jobs, output in {opt.out}/")
-    for name, (changes, reason) in runs.items():
-        log(f"run_cov: {name} runs with {' '.join(changes)} ({reason})")
 
-    # Build, then run each test once its build is done
+    # Write each build's file list
     leave_out = read_leave_out(HERE / "leave_out.txt")
     (out / "lists").mkdir(exist_ok=True)
     for key, (flist, top, params) in builds.items():
@@ -353,22 +425,36 @@ def main():
         if dropped:
             log(f"run_cov: build {top} {' '.join(params) or '(defaults)'} leaves out {' '.join(sorted(dropped))}"
                 f" ({'; '.join(r for _, r in rules)})")
+
+    # Rank the jobs by the time still to go after them, from the durations of
+    # an earlier run, so that the longest chain of build and test starts first.
+    # A job with no recorded duration counts as long.
+    durations = read_durations(HERE / "durations.txt")
+    unknown_secs = max(durations.values(), default=600.0)
+    build_name = {key: "build:" + "+".join([top] + params) for key, (_, top, params) in builds.items()}
+    tests_of = collections.defaultdict(list)
+    for test in plan:
+        tests_of[build_key(test[1], test[2], test[4])].append(test)
+    longest_test = {key: max(durations.get(t[0], unknown_secs) for t in tests_of[key]) for key in builds}
+    build_jobs = 2
     build_cmd = shlex.split(opt.build)
-    # Run half as many builds as jobs, four compilers each, the top-level testbench first
-    at_once = max(1, min(len(builds), opt.jobs // 2))
-    build_jobs = 4
-    order = sorted(builds, key=lambda k: (list(BENCHES.values()).index(builds[k][1]), len(builds[k][2])))
+    levels = dict(word.split(":", 1) for word in opt.opt_fast.split() if ":" in word)
+    missing = sorted({top for _, top, _ in builds.values()} - set(levels))
+    if missing:
+        sys.exit(f"run_cov: --opt-fast gives no level for {' '.join(missing)}")
     results = {}
+    spent = {}
 
     def build(key):
         flist, top, params = builds[key]
-        cmd = build_cmd + ["-j", str(build_jobs), "--top-module", top, "-Mdir", str(out / "obj" / key),
+        cmd = build_cmd + ["-MAKEFLAGS", f"OPT_FAST={levels[top]}", "-j", str(build_jobs), "--top-module", top, "-Mdir", str(out / "obj" / key),
                            "-f", str((out / "lists" / f"{key}.f").relative_to(ROOT)), COVER_FILE] + params
-        code, secs = run_logged(cmd, out / "logs" / f"build_{key}.log", opt.timeout)
+        code, secs, cpu = run_logged(cmd, out / "logs" / f"build_{key}.log", opt.timeout)
+        spent[build_name[key]] = (secs, cpu)
         binary = out / "obj" / key / f"V{top}"
         ok = code == 0 and binary.exists()
-        log(f"{'BUILT' if ok else 'FAIL':<10} {top} {' '.join(params) or '(defaults)':<40} {secs:6.1f} s"
-            + ("" if ok else f"  see {opt.out}/logs/build_{key}.log"))
+        log(f"{'BUILT' if ok else 'FAIL':<10} {top} {' '.join(params) or '(defaults)':<40} {secs:6.1f} s,"
+            f" {cpu:6.1f} s CPU" + ("" if ok else f"  see {opt.out}/logs/build_{key}.log"))
         return ok
 
     def run(test):
@@ -377,34 +463,78 @@ def main():
         cmd = [str(out / "obj" / key / f"V{top}"), f"+verilator+seed+{seed}",
                f"+verilator+coverage+file+{out / 'data' / (name + '.dat')}"] + plusargs
         logfile = out / "logs" / f"{name}.log"
-        code, secs = run_logged(cmd, logfile, opt.timeout)
-        return name, test_verdict(logfile, code), secs
+        code, secs, cpu = run_logged(cmd, logfile, opt.timeout)
+        spent[name] = (secs, cpu)
+        return test_verdict(logfile, code), secs, cpu
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=at_once) as build_pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=opt.jobs) as test_pool:
-        built = {key: build_pool.submit(build, key) for key in order}
-        pending = []
-        for fut in concurrent.futures.as_completed(built.values()):
-            key = next(k for k, f in built.items() if f is fut)
-            ok = fut.result()
-            for test in plan:
-                if build_key(test[1], test[2], test[4]) != key:
-                    continue
-                if ok:
-                    pending.append(test_pool.submit(run, test))
+    def judge(name, reasons, secs, cpu):
+        if not reasons:
+            status, note = "PASS", ""
+        elif name in known:
+            status, note = "KNOWN-FAIL", f"  ({'; '.join(reasons)}; known: {known[name]})"
+        else:
+            status, note = "FAIL", f"  ({'; '.join(reasons)}) see {opt.out}/logs/{name}.log"
+            failures.append(f"{name}: {'; '.join(reasons)}")
+        results[name] = status
+        log(f"{status:<10} {name:<32} {secs:7.1f} s, {cpu:7.1f} s CPU{note}")
+
+    # One queue of builds and tests, at most JOBS at once; a build's tests
+    # join the queue when it is done
+    queue = queue_module.PriorityQueue()
+    lock = threading.Lock()
+    left = [len(builds)]
+    order = 0
+    for key in builds:
+        rank = durations.get(build_name[key], unknown_secs) + longest_test[key]
+        queue.put((-rank, order, "build", key))
+        order += 1
+
+    def worker():
+        nonlocal order
+        while True:
+            _, _, kind, item = queue.get()
+            if kind == "stop":
+                return
+            try:
+                if kind == "build":
+                    ok = build(item)
                 else:
-                    failures.append(f"{test[0]}: build failed")
-        for fut in concurrent.futures.as_completed(pending):
-            name, reasons, secs = fut.result()
-            results[name] = secs
-            if not reasons:
-                status, note = "PASS", ""
-            elif name in known:
-                status, note = "KNOWN-FAIL", f"  ({'; '.join(reasons)}; known: {known[name]})"
+                    reasons, secs, cpu = run(item)
+            except Exception as err:  # a fault here must fail the run, not hang it
+                ok, reasons, secs, cpu = False, [f"run_cov fault: {err!r}"], 0.0, 0.0
+            if kind == "build":
+                with lock:
+                    for test in tests_of[item]:
+                        if ok:
+                            queue.put((-durations.get(test[0], unknown_secs), order, "test", test))
+                            order += 1
+                            left[0] += 1
+                        else:
+                            failures.append(f"{test[0]}: build failed")
             else:
-                status, note = "FAIL", f"  ({'; '.join(reasons)}) see {opt.out}/logs/{name}.log"
-                failures.append(f"{name}: {'; '.join(reasons)}")
-            log(f"{status:<10} {name:<32} {secs:7.1f} s{note}")
+                with lock:
+                    judge(item[0], reasons, secs, cpu)
+            with lock:
+                left[0] -= 1
+                if left[0] == 0:
+                    for _ in range(opt.jobs):
+                        queue.put((float("inf"), 0, "stop", None))
+
+    threads = [threading.Thread(target=worker) for _ in range(opt.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+    # Record the durations for the next run's order, and the CPU time in all
+    with open(out / "durations.txt", "w") as record:
+        record.write("# CPU seconds of each coverage build and test, written by dv/cov/run_cov.py\n")
+        for name in sorted(spent):
+            record.write(f"{name} {spent[name][1]:.1f}\n")
+    cpu_total = sum(cpu for _, cpu in spent.values())
+    log(f"run_cov: builds and tests took {cpu_total:.0f} s of CPU in all"
+        f" ({sum(c for n, (_, c) in spent.items() if n.startswith('build:')):.0f} s in builds),"
+        f" {time.monotonic() - start:.0f} s wall; durations in {opt.out}/durations.txt")
 
     return report(opt, out, failures, start)
 
@@ -417,7 +547,7 @@ def report(opt, out, failures, start):
         log("run_cov: no coverage data written")
         return report_end(failures, start)
     merged = out / "merged.dat"
-    code, _ = run_logged(shlex.split(opt.vcov) + ["--write", str(merged)] + [str(d) for d in data],
+    code, _, _ = run_logged(shlex.split(opt.vcov) + ["--write", str(merged)] + [str(d) for d in data],
                          out / "logs" / "merge.log", opt.timeout)
     if code != 0 or not merged.exists():
         failures.append(f"merge failed, see {opt.out}/logs/merge.log")
@@ -461,11 +591,23 @@ def report(opt, out, failures, start):
     lines.append("")
     lines.append(f"{'unit':<28} {'lines':>14} {'branches':>16}")
     order = [name for name, _ in UNITS] + ["Other"]
+    low_units = read_low_units(HERE / "low_units.txt")
+    unlisted_units = []
     for name in sorted(units, key=order.index):
         row = units[name]
-        low = " below target" if min(percent(row[0], row[1]), percent(row[2], row[3])) < TARGET else ""
+        low = ""
+        if min(percent(row[0], row[1]), percent(row[2], row[3])) < TARGET:
+            low = "  below target" + (" (listed)" if name in low_units else " (not listed)")
+            if name not in low_units:
+                unlisted_units.append(name)
         lines.append(f"{name:<28} {row[0]:>5}/{row[1]:<5} {percent(row[0], row[1]):5.1f}%"
                      f" {row[2]:>5}/{row[3]:<5} {percent(row[2], row[3]):5.1f}%{low}")
+    for name in sorted(low_units, key=lambda n: order.index(n) if n in order else len(order)):
+        row = units.get(name)
+        if row and min(percent(row[0], row[1]), percent(row[2], row[3])) < TARGET:
+            lines.append(f"  {name}: {low_units[name]}")
+        else:
+            lines.append(f"note: dv/cov/low_units.txt names {name}, which is not below target: take it off")
 
     # Report the cover points; a bin never hit must be a listed hole
     holes = read_holes(HERE / "holes.txt")
@@ -508,6 +650,8 @@ def report(opt, out, failures, start):
         failures.append(f"branch coverage {branch_pct:.1f}% is below {TARGET:.0f}%")
     for name in unlisted:
         failures.append(f"cover point {name} never hit and not listed in dv/cov/holes.txt")
+    for name in unlisted_units:
+        failures.append(f"unit {name} is below {TARGET:.0f}% and not listed in dv/cov/low_units.txt")
     return report_end(failures, start)
 
 
