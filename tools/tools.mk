@@ -62,12 +62,15 @@ include tools/pnr.mk
 
 # Coverage: each testbench built by Verilator with line, branch and cover-point
 # counts (no -march=native), the data merged and annotated by verilator_coverage.
-# The model is compiled at -O0. At the default -Os the loop-processor testbench
-# took over 15 minutes to build on a loaded machine, and its largest generated
-# file compiles in under 2 minutes at -O0. The tests run about 1.6 times slower.
+# COV_OPT_FAST sets the optimization of each testbench's evaluation code, and
+# the rest is compiled at -O0. At -O0 the top-level test top_bpsk1_track took
+# 6.5 times the CPU time it takes at -O1. The loop-processor testbench stays at
+# -O0, because one of its generated files had not compiled after 6 CPU minutes
+# at -O1 and its tests are short.
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+  --coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0
+COV_OPT_FAST = tb_top:-O1 tb_engine:-O1 tb_lp:-O0
 
 # Formal proofs: SymbiYosys runs each task of dv/formal/*.sby (Yosys with
 # read_slang, then abc pdr).
