@@ -14,6 +14,8 @@ def main():
     ap.add_argument("id", help="row of dv/mutants/mutants.tsv")
     ap.add_argument("sources", nargs="+", help="packages, models and any view module the top needs")
     ap.add_argument("--top", required=True, help="top module compared, the mutated module or a view of it")
+    ap.add_argument("--box", action="append", default=[],
+                    help="module that both sides keep as a black box, compared at its pins (repeatable)")
     ap.add_argument("--check", default=os.environ.get("MUTANT_EQUIV", "tools/mutant_equiv"),
                     help="equivalence command, called as CHECK TOP GOLD.f MUTANT.f OUT (default tools/mutant_equiv)")
     opt = ap.parse_args()
@@ -38,7 +40,10 @@ def main():
         cmd[0] = str(run.ROOT / cmd[0])
     cmd += [opt.top, str(out / "gold.f"), str(out / "mutant.f"), str(out / "check")]
     print(f"equiv: {opt.id} ({row['file']}:{row['line']}), top {opt.top}, work in {work}/check", flush=True)
-    done = subprocess.run(cmd, cwd=run.ROOT, capture_output=True, text=True)
+    env = dict(os.environ, MUTANT_EQUIV_BOXES=" ".join(opt.box))
+    if opt.box:
+        print(f"equiv: black boxes {' '.join(opt.box)}", flush=True)
+    done = subprocess.run(cmd, cwd=run.ROOT, capture_output=True, text=True, env=env)
     print("\n".join((done.stdout + done.stderr).splitlines()[-3:]))
     print(f"equiv: {opt.id} {'equivalent' if done.returncode == 0 else f'not proved (exit {done.returncode})'}")
     return done.returncode

@@ -16,9 +16,9 @@ depth {depth}
 smtbmc {solver}
 
 [script]
-read_slang {files} --top {top}
+read_slang {boxes}{files} --top {top}
 prep -top {top}
-
+{cut}
 [files]
 {paths}
 """
@@ -31,6 +31,11 @@ def main():
     ap.add_argument("sources", nargs="+", help="packages and interfaces the module needs")
     ap.add_argument("--depth", type=int, default=4, help="induction depth (default 4)")
     ap.add_argument("--solver", default="yices", help="solver of smtbmc (default yices)")
+    ap.add_argument("--box", action="append", default=[],
+                    help="module cut to a free black box in both copies (repeatable); the miter assumes "
+                         "that both copies' boxes answer alike")
+    ap.add_argument("--map-memories", action="store_true",
+                    help="turn register arrays into single registers before the proof")
     opt = ap.parse_args()
 
     # Apply the row to a copy and rename the mutated module
@@ -51,6 +56,9 @@ def main():
     top = Path(opt.miter).stem
     config = run.ROOT / work / f"{opt.id}.sby"
     config.write_text(SBY.format(depth=opt.depth, solver=opt.solver, top=top,
+                                 boxes="".join(f"--blackboxed-module {m} " for m in opt.box),
+                                 cut=("cutpoint -blackbox\n" if opt.box else "")
+                                 + ("memory_map\nopt_clean\n" if opt.map_memories else ""),
                                  files=" ".join(p.name for p in paths),
                                  paths="\n".join(str(p) for p in paths)))
     print(f"prove: {opt.id} ({row['file']}:{row['line']}) against {module}, miter {opt.miter}", flush=True)
