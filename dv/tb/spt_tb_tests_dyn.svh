@@ -122,6 +122,12 @@ class spt_test_loop_dyn extends spt_test_boc;
     cn0_low = 4000 + int'(1000.0 * $log10(time_scale));
     cn0_high = cn0_low;
     kappa_step = 26;
+
+    // Eight dumps to set a lock, so that the switch to the track set comes
+    // after about one time constant of the wide PLL (17 ms at 45 Hz). A
+    // switch with the frequency error of the handover not yet settled leaves
+    // the track PLL a transient of up to 0.1 cycle, as seen at four.
+    lock_on = 8;
     doppler_err_max = int'(15.0 * time_scale);
     code_err_max = 30;
     strict_lock = 1'b0;
@@ -236,14 +242,14 @@ class spt_test_loop_dyn extends spt_test_boc;
       ch.sig.rate_step_time = step_time;
       ch.sig.doppler_rate_after = ramp_after_hz_s;
     end
-    // Monitor as recommended for 1 ms. Carrier lock, and with it the switch to
-    // the track set, follows four phase-good dumps. In the dynamics tests at
-    // their listed seeds that is 8 to 33 ms after the handover, before the
-    // slope step.
-    // SLIP_THR stays at 0.2 cycle for every signal. BPSK-R(10) through 4 MHz
-    // has C/N0 T of 3.7 at 40 dB-Hz, and its phase error passes 0.2 cycle on
-    // 0.6 to 0.8% of dumps from noise alone, and still on 0.1% at 0.24 cycle,
-    // the highest threshold below the Costas range of 0.25.
+    // Monitor as recommended for 1 ms, but for LOCK_ON. Carrier lock, and with
+    // it the switch to the track set, follows LOCK_ON phase-good dumps.
+    // SLIP_THR stays at 0.2 cycle for every signal. At 40 dB-Hz the prompt
+    // reaches the loop processor with C/N0 T near 8.5 after the filter and the
+    // quantizer, and noise alone passes 0.2 cycle on about 1e-4 of dumps, so
+    // a few percent of runs flag one false slip. BPSK-R(10) through 4 MHz has
+    // C/N0 T of 3.7, where the rate is 0.6 to 0.8%, and still 0.1% at 0.24
+    // cycle, the highest threshold below the Costas range of 0.25.
     recommended_monitor(ch);
     ch.cfg[CH_MON0 / 4][23:16] = 8'(lock_on);
     design_coefs(ch, CH_COEF_TRACK / 4, track, m != 0 ? ch.slope_track : ch.slope);
