@@ -652,7 +652,9 @@ class spt_test_parity_midint extends spt_test_boc;
   function new(spt_env env, string name);
     super.new(env, name);
     victim_channel = 37;
-    max_cycles = 90 * BLOCK_SAMPLES * CYCLES_PER_SAMPLE;
+    // The word may first be needed up to a code period (75 blocks) after block 14,
+    // and the run goes on 12 blocks past that
+    max_cycles = 120 * BLOCK_SAMPLES * CYCLES_PER_SAMPLE;
   endfunction
 
   virtual task run();
