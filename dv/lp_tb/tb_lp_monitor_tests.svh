@@ -53,6 +53,7 @@
     real start_tau;
     int dumps;
     int settle;
+    int min_on_peak;
     bit side_run;
     real tau_now [MAX_CHANNELS];
     real unwrapped [MAX_CHANNELS];
@@ -94,11 +95,13 @@
     int flag_delays[$];
     int recovery_delays[$];
     int flagged_counts[$];
+    int lock_delays[$];
 
     if (!$value$plusargs("cn0=%f", cn0)) cn0 = 40.0;
     if (!$value$plusargs("start_tau=%f", start_tau)) start_tau = 0.0;
     if (!$value$plusargs("dumps=%d", dumps)) dumps = 400;
     if (!$value$plusargs("settle=%d", settle)) settle = 100;
+    if (!$value$plusargs("min_on_peak=%d", min_on_peak)) min_on_peak = 0;
     side_run = start_tau != 0.0;
     boc_prepare();
     plans[0] = monitor_plan(1'b1);
@@ -269,6 +272,7 @@
       foreach (starts_by_trigger[t]) starts_by_trigger[t] += env.model.chan[c].session_triggers[t];
       if (side_lock_seen[c]) side_locked_channels++;
       if (first_lock[c] < 0) never_locked++;
+      else lock_delays.push_back(first_lock[c] + 1);
       if (first_flag[c] >= 0) flag_delays.push_back(first_flag[c] + 1);
       if (first_recovery[c] >= 0) recovery_delays.push_back(first_recovery[c] + 1);
       if (main_by_channel[c] >= 50) flagged_counts.push_back(flagged_by_channel[c]);
@@ -293,11 +297,18 @@
       $display("%s", $sformatf({"monitor rates main: cn0 %.1f, flagged dumps a channel min %0d median %0d ",
                 "max %0d of about %0d; recoveries by trigger wait %0d, lock lost %0d, energy %0d, watchdog %0d; channels that never ",
                 "reported code lock %0d, idled %0d, on the main peak at the end %0d of %0d; code lock ",
-                "reported more than 0.25 chip off on %0d dumps (%0d channels)"},
+                "reported more than 0.25 chip off on %0d dumps (%0d channels); first reported lock at dump ",
+                "min %0d median %0d max %0d"},
                cn0, min_of(flagged_counts), median_of(flagged_counts), max_of(flagged_counts),
                dumps - settle, starts_by_trigger[TRIGGER_WAIT], starts_by_trigger[TRIGGER_LOST],
                starts_by_trigger[TRIGGER_ENERGY], starts_by_trigger[TRIGGER_WATCHDOG], never_locked,
-               idled, end_on_main, NUM_CHANNELS, side_locked_dumps, side_locked_channels));
+               idled, end_on_main, NUM_CHANNELS, side_locked_dumps, side_locked_channels,
+               min_of(lock_delays), median_of(lock_delays), max_of(lock_delays)));
+
+      // Share of channels that must end on the main peak (98 is the pull-in target at 40 dB-Hz)
+      if (end_on_main * 100 < min_on_peak * NUM_CHANNELS)
+        env.error($sformatf("main peak: %0d of %0d channels end on the main peak, %0d%% required",
+                            end_on_main, NUM_CHANNELS, min_on_peak));
     end else begin
       $display("%s", $sformatf({"monitor rates side: cn0 %.1f, handover at +/-%.3f chip: first side-peak ",
                 "flag at dump min %0d median %0d max %0d (%0d channels); recovery started at dump min %0d median %0d ",
