@@ -31,13 +31,21 @@ def jobs(sby_files):
     found = []
     for sby in sby_files:
         parts = sections(sby.read_text())
-        options = dict(line.split(None, 1) for line in parts.get("options", []) if " " in line)
-        mode = options.get("mode", "bmc")
-        depth = options.get("depth")
         tasks = [t.split(":")[0].split()[0] for t in parts.get("tasks", [])] or [None]
         for task in tasks:
+            # Take the options of every task and those of this one ("task: key value")
+            options = {}
+            for line in parts.get("options", []):
+                prefix = re.match(r"^(\w+):\s*(.*)$", line)
+                if prefix:
+                    if prefix.group(1) != task:
+                        continue
+                    line = prefix.group(2)
+                if " " in line:
+                    key, value = line.split(None, 1)
+                    options[key] = value
             name = sby.stem + (f"_{task}" if task else "")
-            found.append((name, sby, task, mode, depth))
+            found.append((name, sby, task, options.get("mode", "bmc"), options.get("depth")))
     return found
 
 
