@@ -485,7 +485,13 @@ Energy test
    their own presence and absence counts with ``MON0.LOCK_ON`` and
    ``MON0.LOCK_OFF``, like code lock. The test is clean while it has not
    tripped and the last dump passed, and it trips when the failing count
-   reaches ``LOCK_OFF``.
+   reaches ``LOCK_OFF``. A tripped test clears when the passing count reaches
+   ``LOCK_ON``. The test starts tripped, with both counts at 0, at the first
+   dump of a session and after the dump skipped after a sweep's second return
+   step, so it is clean only after ``LOCK_ON`` passing dumps in a row. Without
+   this, one noise dump of ``pe`` on a side peak could pass the test before it
+   had ever failed, and a build without VE and VL would report lock there.
+   Starting tripped is not a trip and starts no recovery.
 
 Side-peak watchdog
    With ``s = max(|VE|, |VL|)``, a dump is side-high when
@@ -582,7 +588,10 @@ Record release
 Recommended monitor settings
    The settings below are the ones the specification recommends for
    integrations of 1 ms, and the no-signal and pull-in checks use them. The
-   fields that apply to sine-BOC only are ignored for BPSK-R.
+   fields that apply to sine-BOC only are ignored for BPSK-R. With them a
+   sine-BOC(1,1) channel on its main peak at 40 dB-Hz has about 1% of its
+   dumps flagged, but at 35 dB-Hz about a third, with false recoveries, so
+   integrations of 1 ms are not usable for sine-BOC at that level.
 
    .. list-table::
       :header-rows: 1
@@ -609,8 +618,8 @@ Recommended monitor settings
         - 6 for M = 2, 1 for M = 4, 0 above
         - Passes above 0.375 of ``|P|^2`` for M = 2 and 0.0625 for M = 4, and the test is open above M = 4
       * - ``MON2.WD_THR``, ``MON2.WD_LIMIT``
-        - 16, 4
-        - Side-high when VE or VL exceeds P
+        - 20 for M = 2 and 16 above, 4
+        - Side-high when VE or VL exceeds 1.25 P for M = 2 and P above
       * - ``MON2.SLIP_THR``
         - 51
         - A slip is a phase error of 0.2 cycle or more
