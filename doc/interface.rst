@@ -590,7 +590,7 @@ Recommended monitor settings
    integrations of 1 ms, and the no-signal and pull-in checks use them. The
    fields that apply to sine-BOC only are ignored for BPSK-R. With them a
    sine-BOC(1,1) channel on its main peak at 40 dB-Hz has about 1% of its
-   dumps flagged, but at 35 dB-Hz about a third, with false recoveries, so
+   dumps flagged, but at 35 dB-Hz about a fifth, with false recoveries, so
    integrations of 1 ms are not usable for sine-BOC at that level.
 
    .. list-table::
