@@ -218,7 +218,7 @@
     plan.pli_thr = 5243;
     plan.window = 1;
     plan.energy_thr = plan.m == 2 ? 6 : plan.m == 4 ? 1 : 0;
-    plan.wd_thr = 16;
+    plan.wd_thr = plan.m == 2 ? 20 : 16;
     plan.wd_limit = 4;
     plan.slip_thr = 51;
     plan.dwell = 4;

@@ -912,7 +912,12 @@ package spt_lp_model_pkg;
       rhs = 80'(cfg[LPW_MON2][7:0]) * 80'(ch.prompt_avg);
       energy_pass = lhs >= rhs;
 
-      // Passing and failing counts, like code lock
+      // Passing and failing counts, like code lock, from a tripped start at a session's first dump
+      if (ch.first) begin
+        ch.energy_tripped = 1'b1;
+        ch.energy_pass_count = 0;
+        ch.energy_fail_count = 0;
+      end
       fail_before = ch.energy_fail_count;
       if (energy_pass) begin
         ch.energy_fail_count = 0;
@@ -923,8 +928,16 @@ package spt_lp_model_pkg;
         if (ch.energy_fail_count < COUNT_MAX) ch.energy_fail_count++;
         if (ch.energy_fail_count >= lock_off) ch.energy_tripped = 1'b1;
       end
+
       energy_clean = !ch.energy_tripped && energy_pass;
       energy_trip = fail_before < int'(lock_off) && ch.energy_fail_count >= int'(lock_off);
+
+      // Start tripped again once the dump skipped after the second return step is judged
+      if (ch.phase == REC_MOVE_SKIP2) begin
+        ch.energy_tripped = 1'b1;
+        ch.energy_pass_count = 0;
+        ch.energy_fail_count = 0;
+      end
 
       // Watchdog on the larger of VE and VL against P. Its count stays at 0 while a recovery
       // is in progress, so the sweep's dumps are not counted.
