@@ -115,6 +115,12 @@ class spt_test_loop_dyn extends spt_test_boc;
     endcase
     chips = int'($floor(chip_rate * 1.0e-3 / scale + 0.5));
     epoch = chips;
+
+    // Integrate several code periods when asked (+INTEG_EPOCHS). BPSK-R(10)
+    // through the 4 MHz filter has C/N0 T of only 3.7 at 1 ms, where single
+    // dumps pass the slip threshold on noise, so a user of such a channel
+    // integrates 2 ms, which doubles C/N0 T and cuts that rate to about 3e-4.
+    if (!$value$plusargs("INTEG_EPOCHS=%d", integ_epochs)) integ_epochs = 1;
     time_scale = scale == 1.0 ? 1.0 : 1.0e-3 / (real'(chips) / chip_rate);
 
     // Raise C/N0 with the time scale, so that C/N0 times T, and the noise in a
