@@ -367,7 +367,9 @@ module tb_lp_model_selftest;
       lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
       recovery_dumps++;
       check($sformatf("recovery dump %0d count held at 0", recovery_dumps), lp.last.side_count, 0);
-      check($sformatf("recovery dump %0d watchdog clean", recovery_dumps), stat.side_peak, 0);
+      // The return dump restarts the energy test tripped, which flags it
+      check($sformatf("recovery dump %0d side peak", recovery_dumps), stat.side_peak,
+            lp.in_recovery(40) ? 0 : 1);
     end
     check("dumps from the trip to the end of the return", recovery_dumps, 8);
 

@@ -929,15 +929,14 @@ package spt_lp_model_pkg;
         if (ch.energy_fail_count >= lock_off) ch.energy_tripped = 1'b1;
       end
 
-      energy_clean = !ch.energy_tripped && energy_pass;
-      energy_trip = fail_before < int'(lock_off) && ch.energy_fail_count >= int'(lock_off);
-
-      // Start tripped again once the dump skipped after the second return step is judged
+      // The dump skipped after the second return step leaves the test tripped with no counts
       if (ch.phase == REC_MOVE_SKIP2) begin
         ch.energy_tripped = 1'b1;
         ch.energy_pass_count = 0;
         ch.energy_fail_count = 0;
       end
+      energy_clean = !ch.energy_tripped && energy_pass;
+      energy_trip = fail_before < int'(lock_off) && ch.energy_fail_count >= int'(lock_off);
 
       // Watchdog on the larger of VE and VL against P. Its count stays at 0 while a recovery
       // is in progress, so the sweep's dumps are not counted.
