@@ -582,6 +582,7 @@ module spt_mon
       .req_wd_thr      (mon.req_boc_cfg.wd_thr),
       .req_wd_limit    (mon.req_boc_cfg.wd_limit),
       .recovering_2    (rec_recovering_2),
+      .returning_12    (rec_returning_12),
       .power_avg_8     (pp_8),
       .energy_5        (energy_5),
       .energy_clean_13 (energy_clean_13),

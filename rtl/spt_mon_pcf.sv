@@ -28,6 +28,9 @@ module spt_mon_pcf
     // Recovery running before the dump, which holds the watchdog at zero
     input logic recovering_2,
 
+    // Dump skipped after the second return step, after which the energy test starts tripped
+    input logic returning_12,
+
     // Prompt power average of the same dump, in stage 8
     input logic [2*MAG_W-1:0] power_avg_8,
 
@@ -62,6 +65,7 @@ module spt_mon_pcf
     logic [COUNT_W-1:0]  side_count;
   } pcf_state_t;
 
+  localparam pcf_state_t STATE_FIRST = '{tripped: 1'b1, default: '0};
 
   logic                             valid_q         [ 1:LAST];
   logic        [        ADDR_W-1:0] channel_q       [ 1:LAST];
@@ -223,9 +227,9 @@ module spt_mon_pcf
       .sum(energy_5)
   );
 
-  // Take the state, or zeros on the first dump of a session
+  // Take the state, or a tripped test from nothing on the first dump of a session
   always_ff @(posedge clk) begin
-    old_q[4]     <= first_q[3] ? '0 : ram_rdata;
+    old_q[4]     <= first_q[3] ? STATE_FIRST : ram_rdata;
     side_count_4 <= side_clear_3 ? '0 : ram_rdata.side_count;
     for (int s = 5; s <= 12; s++) begin
       old_q[s] <= old_q[s-1];
@@ -306,6 +310,12 @@ module spt_mon_pcf
     new_13.pass_count = energy_count.present;
     new_13.fail_count = energy_count.absent;
     new_13.tripped = !energy_count.lock;
+    // The return dump leaves the test tripped with no counts, and is judged that way
+    if (returning_12) begin
+      new_13.pass_count = '0;
+      new_13.fail_count = '0;
+      new_13.tripped    = 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -44,9 +44,11 @@ module spt_lp_chk
     input logic [    TAG_W-1:0] mon_req_tag,
     input logic [CHANNEL_W-1:0] mon_req_channel,
     input logic                 mon_req_first,
+    input logic                 mon_req_boc,
     input logic [          7:0] mon_req_lock_on,
     input logic                 mon_rsp_valid,
     input logic                 mon_rsp_recovery,
+    input logic                 mon_rsp_side_peak,
     input logic [    TAG_W-1:0] mon_rsp_tag,
     input logic                 mon_dump_answer,
     input logic                 mon_rsp_hold,
@@ -91,15 +93,19 @@ module spt_lp_chk
   logic [      TIME_W-1:0] taken_at_q;
   logic [      TIME_W-1:0] slot_taken_q   [       SLOTS];
 
-  // Dumps in the monitor, and dumps since each channel's last return from a sweep
+  // Dumps in the monitor, and dumps since each channel's session start or last return from a sweep
   logic [   CHANNEL_W-1:0] mon_channel_q  [       SLOTS];
   logic                    mon_first_q    [       SLOTS];
+  logic                    mon_boc_q      [       SLOTS];
   logic [     COUNT_W-1:0] mon_lock_on_q  [       SLOTS];
   logic [NUM_CHANNELS-1:0] recovering_q;
-  logic [     COUNT_W-1:0] since_return_q [NUM_CHANNELS];
+  logic [     COUNT_W-1:0] since_start_q  [NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] reached_q;
   logic [   CHANNEL_W-1:0] answer_channel;
   logic                    answer_first;
   logic                    answer_return;
+  logic [       COUNT_W:0] answer_index;
+  logic                    answer_reached;
   logic                    answer_early;
 
   for (genvar e = 0; e < MAX_ENGINES; e++) begin : g_ready
@@ -228,21 +234,30 @@ module spt_lp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     mon_dump_answer && mon_rsp_hold |-> !mon_rsp_code_lock);
 
-  // Code lock restarts at a return from a sweep, so it needs LOCK_ON present dumps there
-  a_no_lock_after_return :
+  // Code lock and the energy test start again at a session's first dump and at the dump that
+  // ends a sweep. From there until a dump's count reaches its LOCK_ON, no lock is reported, and
+  // sine-BOC dumps carry the side-peak flag. Generations can change LOCK_ON in between, so any
+  // dump that reached its own LOCK_ON ends the check until the next restart.
+  a_no_lock_after_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
     mon_dump_answer && answer_early |-> !mon_rsp_code_lock);
+  a_side_peak_after_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_dump_answer && answer_early && mon_boc_q[mon_rsp_tag] |-> mon_rsp_side_peak);
 
   assign answer_channel = mon_channel_q[mon_rsp_tag];
   assign answer_first = mon_first_q[mon_rsp_tag];
   assign answer_return = !answer_first && recovering_q[answer_channel] && !mon_rsp_recovery;
-  assign answer_early = !answer_first && !answer_return
-      && ({1'b0, since_return_q[answer_channel]} + 1'b1 < {1'b0, mon_lock_on_q[mon_rsp_tag]});
+  assign answer_index = answer_first ? (COUNT_W + 1)'(1) : {1'b0, since_start_q[answer_channel]} + 1'b1;
+  assign answer_reached = (answer_index >= {1'b0, mon_lock_on_q[mon_rsp_tag]})
+      || (!answer_first && reached_q[answer_channel]);
+  assign answer_early = answer_return || !answer_reached;
 
   always_ff @(posedge clk) begin
     if (mon_req_valid && !mon_req_marker) begin
       mon_channel_q[mon_req_tag] <= mon_req_channel;
       mon_first_q[mon_req_tag]   <= mon_req_first;
+      mon_boc_q[mon_req_tag]     <= mon_req_boc;
       mon_lock_on_q[mon_req_tag] <= mon_req_lock_on;
     end
   end
@@ -250,17 +265,18 @@ module spt_lp_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       recovering_q <= '0;
+      reached_q    <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        since_return_q[c] <= '1;
+        since_start_q[c] <= '1;
       end
     end else if (mon_dump_answer) begin
       recovering_q[answer_channel] <= mon_rsp_recovery;
-      if (answer_first) begin
-        since_return_q[answer_channel] <= '1;
-      end else if (answer_return) begin
-        since_return_q[answer_channel] <= '0;
-      end else if (since_return_q[answer_channel] != '1) begin
-        since_return_q[answer_channel] <= since_return_q[answer_channel] + 1'b1;
+      if (answer_return) begin
+        since_start_q[answer_channel] <= '0;
+        reached_q[answer_channel]     <= 1'b0;
+      end else begin
+        since_start_q[answer_channel] <= answer_index[COUNT_W] ? '1 : answer_index[COUNT_W-1:0];
+        reached_q[answer_channel]     <= answer_reached;
       end
     end
   end
