@@ -62,9 +62,10 @@ module spt_rep_chk
   assert property (@(posedge clk) disable iff (!rst_n) load |-> ##[1:16] (primed || kill));
   a_primed_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) primed |=> !primed);
+  // A parity kill can meet the last sample, and then ends the slot in that cycle
   a_done_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fire && (smp_offset == LAST_OFFSET) |-> ##[1:8] (done || kill));
+    fire && (smp_offset == LAST_OFFSET) && !kill |-> ##[1:8] (done || kill));
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
   a_sample_order :
