@@ -226,6 +226,15 @@ class spt_chan extends spt_truth;
     return g;
   endfunction
 
+  // Noise-bandwidth factor of the front end alone, g_w: the g of a replica much
+  // narrower than the filter, the sum of the noise correlation over every lag
+  function real front_end_bandwidth();
+    real g;
+    g = 1.0;
+    for (int lag = 1; lag <= NOISE_LAGS; lag++) g += 2.0 * front_end.noise_rho[lag];
+    return g;
+  endfunction
+
   // Prompt power lost in the front-end filter against an unfiltered replica, dB
   function real filter_loss_db();
     real peak;
@@ -236,9 +245,10 @@ class spt_chan extends spt_truth;
   endfunction
 
   // C/N0 the monitor should read for this signal, from the synthesized amplitude, the
-  // taps and the quantizer: the filter's loss of prompt power, which CN0_OFFSET gives
-  // back, the signal's share of the input power behind the noise floor, and the carrier
-  // table, whose fundamental holds 41.5 of its mean power of 42
+  // taps and the quantizer: the filter's loss of prompt power and of the noise outside
+  // its pass band (g_w / g), which CN0_OFFSET gives back, the signal's share of the
+  // input power behind the noise floor, and the carrier table, whose fundamental holds
+  // 41.5 of its mean power of 42
   function real expected_cn0_db();
     real in_band, noise;
     in_band = 0.0;
@@ -247,18 +257,19 @@ class spt_chan extends spt_truth;
         in_band += front_end.taps[j] * front_end.taps[k] *
                    replica_corr(real'(j - k) * chips_per_sample / real'(OVERSAMPLE));
     noise = 2.0 * front_end.quant_power;
-    return real'(scn.cn0_cdb) / 100.0 - filter_loss_db() + real'(cn0_offset) / 256.0 -
+    return real'(scn.cn0_cdb) / 100.0 - filter_loss_db() + 10.0 * $log10(front_end_bandwidth() / noise_bandwidth()) +
+           real'(cn0_offset) / 256.0 -
            10.0 * $log10(1.0 + sig.amplitude * sig.amplitude * in_band / noise) - 10.0 * $log10(42.0 / 41.5);
   endfunction
 
-  // MON3 from the front end, the modulation and the code rate: NBW, and the filter's
-  // loss of prompt power as the C/N0 offset, so that C/N0 reads before the filter
+  // MON3 from the front end, the modulation and the code rate: NBW, and the C/N0
+  // offset 10 log10(g / (g_w h)), so that C/N0 reads before the filter
   function void set_nbw();
     int unsigned w;
     real g, loss;
     g = noise_bandwidth();
     nbw = g * 4096.0 >= 65535.0 ? 65535 : int'(g * 4096.0);
-    loss = filter_loss_db();
+    loss = filter_loss_db() + 10.0 * $log10(g / front_end_bandwidth());
     cn0_offset = int'(256.0 * loss);
     // Write the word only where the package's word count has it
     w = W_MON3;
@@ -422,7 +433,7 @@ class spt_chan extends spt_truth;
     int unsigned pull, rec_step, count;
     cfg[CH_MON0 / 4] = {8'd8, 8'd4, 4'd0, 4'd3, 8'd40};
     cfg[CH_MON1 / 4] = {8'd0, 8'd1, 16'd5243};
-    cfg[W_MON2] = {8'd51, 8'd4, 8'd16, 8'(boc_m == 2 ? 6 : (boc_m == 4 ? 1 : 0))};
+    cfg[W_MON2] = {8'd51, 8'd4, 8'(boc_m == 2 ? 20 : 16), 8'(boc_m == 2 ? 6 : (boc_m == 4 ? 1 : 0))};
 
     // Widest sweep step under the half-width at the pull-in kappa, fewest offsets over 3 chips
     pull = cfg[CH_KAPPA / 4][7:0];
