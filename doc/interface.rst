@@ -603,8 +603,8 @@ Recommended monitor settings
         - 40
         - Signal present above 2.5 times the noise floor
       * - ``MON0.AVG_SHIFT``
-        - 3
-        - Power averages over about eight dumps
+        - 3, and 4 for sine-BOC in a build without VE and VL
+        - Power averages over about eight dumps, or sixteen where the energy test alone must find a side peak
       * - ``MON0.LOCK_ON``, ``MON0.LOCK_OFF``
         - 4, 8
         - Dumps to set and to clear a lock

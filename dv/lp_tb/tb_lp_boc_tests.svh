@@ -212,7 +212,7 @@
   // Monitor settings recommended for 1 ms integrations, with the widest legal sweep step
   function automatic void boc_recommended(boc_plan plan);
     plan.sig_thr = 40;
-    plan.avg_shift = 3;
+    plan.avg_shift = VEVL_ENABLE != 0 ? 3 : 4;
     plan.lock_on = 4;
     plan.lock_off = 8;
     plan.pli_thr = 5243;
