@@ -284,6 +284,10 @@ context's session naming block ``b``, and a newly committed generation. An
 update whose session is not the context's is discarded. Mailboxes are read
 after block ``b`` has been handed over, never at an earlier prefetch, so an
 update written at any time before block ``b`` is handed over takes effect.
+An update of the context's session that is still in its mailbox at a later
+block's load is late. It is either applied as written at that load or
+discarded, and which of the two happens is free. The loop processor never
+writes a late update, and a bound assertion checks this.
 
 Loop processor
 --------------
