@@ -32,38 +32,46 @@ class spt_test_boc extends spt_test;
 
   // Flip chips of a short random code, lowest index first, until its lag-one
   // autocorrelation is at least -0.14 of its length, and for M above 2 at least
-  // half the break-even value -1/(2M - 1). A sidelobe at one chip is a scaled
-  // copy of the whole correlation, so the energy test passes on it, and only
-  // the main peak's tail on VE or VL can flag it: 1/M of the peak less
-  // (M - 1)/M of the sidelobe, which exceeds |P| only above -1/(2M - 1) (-1/3
-  // for M = 2, noiseless). The filter and the loop's settling point take about
-  // a quarter of that, so a code at -21/63 (seed 44001) locked there unflagged.
+  // half the break-even value -1/(2M - 1), and at most +0.14 of its length. A
+  // sidelobe at one chip is a scaled copy of the whole correlation, so the
+  // energy test passes on it, and only the main peak's tail on VE or VL can
+  // flag it: 1/M of the peak less (M - 1)/M of the sidelobe, which exceeds |P|
+  // only above -1/(2M - 1) (-1/3 for M = 2, noiseless). The filter and the
+  // loop's settling point take about a quarter of that, so a code at -21/63
+  // (seed 44001) locked there unflagged. A large positive lag-one value widens
+  // the peak instead and moves the PCF's zero crossings, so a sine-BOC(2,1)
+  // code at +23/63 (seed 43010) held a side peak 0.27 chip off in the build
+  // without VE and VL. Codes of 1,023 chips and more stay within +/-0.07.
   // Lags of two chips and more lie beyond the tail, and a sweep prefers the
   // main peak to them. The flips draw no random numbers, so the rest of the
   // test draws what it drew before.
   function void limit_lag_one(spt_chan ch);
-    int floor_chips, drawn, flips;
+    int floor_chips, ceiling_chips, drawn, flips;
     real ratio;
     ratio = 0.5 / real'(2 * ch.boc_m - 1);
     if (ratio > 0.14) ratio = 0.14;
     floor_chips = -int'($floor(ratio * real'(ch.code_len)));
+    ceiling_chips = int'($floor(0.14 * real'(ch.code_len)));
     drawn = lag_one_corr(ch);
     flips = 0;
-    while (lag_one_corr(ch) < floor_chips) begin
+    while (lag_one_corr(ch) < floor_chips || lag_one_corr(ch) > ceiling_chips) begin
       int was, chip;
+      bit raise;
       was = lag_one_corr(ch);
+      raise = was < floor_chips;
       chip = -1;
       for (int k = 0; k < int'(ch.code_len) && chip < 0; k++) begin
         ch.sig.code[k] = !ch.sig.code[k];
-        if (lag_one_corr(ch) > was) chip = k;
+        if (raise ? lag_one_corr(ch) > was : lag_one_corr(ch) < was) chip = k;
         ch.sig.code[k] = !ch.sig.code[k];
       end
-      if (chip < 0) $fatal(1, "channel %0d: no chip flip raises the lag-one autocorrelation %0d", ch.channel, was);
+      if (chip < 0) $fatal(1, "channel %0d: no chip flip moves the lag-one autocorrelation %0d", ch.channel, was);
       ch.sig.code[chip] = !ch.sig.code[chip];
       flips++;
     end
-    note($sformatf("channel %0d: lag-one autocorrelation %0d/%0d, floor %0d, %0d chips flipped to %0d/%0d",
-                   ch.channel, drawn, ch.code_len, floor_chips, flips, lag_one_corr(ch), ch.code_len));
+    note($sformatf("channel %0d: lag-one autocorrelation %0d/%0d, kept within %0d to %0d, %0d chips flipped to %0d/%0d",
+                   ch.channel, drawn, ch.code_len, floor_chips, ceiling_chips, flips, lag_one_corr(ch),
+                   ch.code_len));
   endfunction
 
   function string boc_str(spt_chan ch);
