@@ -114,3 +114,18 @@ yet.
      - high
      - The average starts from the noise floor on a session's first dump.
      - ``top_no_signal_filtered``, the no-signal channels of the C/N0 tests, ``lp_model_selftest``.
+   * - R-11
+     - The presence counts run on through a recovery sweep. When the sweep returned to an offset where noise had passed the presence test (1.3 and 2.8 chips off, at 35 dB-Hz), code lock was reported at once, without the side-peak flag, and a record could leave with it.
+     - high
+     - The dump skipped after the second return step clears code lock and its counts, so lock is reported again only after ``LOCK_ON`` present dumps at the new offset. A bound assertion checks that no lock is reported sooner.
+     - ``lp_monitor_main_35`` (no lock more than 0.25 chip off), ``lp_boc_side_peak``, ``top_boc_repeat_recovery``, ``top_boc_far_handover``.
+   * - R-12
+     - In the build without VE and VL the energy test is the only side-peak test. Its average was seeded with one dump's energy while the prompt average started from the floor, and it was clean on any passing dump before it had tripped, so a sine-BOC(1,1) channel handed over on a side peak reported lock without the flag (4 to 13 of 64 channels at 40 dB-Hz).
+     - high
+     - The energy average starts from zero, the test starts tripped at a session's first dump and after a sweep's return, so it is clean only after ``LOCK_ON`` passes in a row, and the specification recommends an averaging shift of 4 for sine-BOC in that build.
+     - ``lp_monitor_side_novevl``, ``lp_monitor_main_novevl``, ``top_boc_side_peak_novevl``, ``top_boc_side_peak_noopt``.
+   * - R-13
+     - The C/N0 offset rule corrected for the signal power that the front-end filter removes but not for the noise outside the pass band that the replica no longer collects, so filtered sine-BOC(1,1) read about 0.7 dB high.
+     - low
+     - The offset takes the noise-bandwidth factor of the front end alone as well.
+     - ``top_cn0_boc_filtered``, ``top_cn0_bpsk_filtered``.
