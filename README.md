@@ -43,7 +43,8 @@ AXI4-Stream, and the host programs the block over AXI4-Lite. This is release
   Its noise floor comes from the measured input power and a noise-bandwidth
   factor that you program from your front end, and a C/N0 offset takes the
   signal loss of the front-end filter. A recovery holds the code and carrier
-  filters and clears the watchdog. A record of a sine-BOC channel is held until
+  filters and clears the watchdog, and its return restarts code lock and the
+  energy test. A record of a sine-BOC channel is held until
   the dumps after its measurement sample have been judged.
 - Measurement records for every running channel on one sample, with lock time,
   a record FIFO of 85 records and AXI4-Stream backpressure.
@@ -71,7 +72,7 @@ table is [doc/design_review.rst](doc/design_review.rst).
 | `make gate-test`, `make gate-reset` | The one-engine netlist in a top-level tracking test, and leaving reset from unknown values |
 
 CI runs `.ci/run`, which installs its packages and calls `make lint`,
-`make elab`, `make test`, `make formal` and `make mutants`. The tools, their
+`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`. The tools, their
 versions and the step each one runs are listed in
 [tools/README.rst](tools/README.rst).
 
@@ -86,26 +87,33 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Input samples against correlated samples per channel | equal | equal in every record | `make test` (`top_throughput`) |
 | Dump to NCO update taking effect, every channel dumping in one block | at most two blocks | two blocks, each update at least 6,006 cycles before its apply block | `make test` (`top_update_latency`) |
 | Loop-processor initiation interval | 16 cycles | 16 | `make test` (`lp_burst`, `lp_boc_burst`) |
-| Pull-in, sine-BOC(1,1), 40 dB-Hz, 500 trials | at least 98% | 98.8% (494 of 500) with the recommended monitor settings, 100.0% with the settings of `lp_pullin` | `make test` (`lp_pullin_recommended`, `lp_pullin`) |
+| Pull-in, sine-BOC(1,1), 40 dB-Hz, 500 trials | at least 98% | 99.4% (497 of 500) with the recommended monitor settings, 100.0% with the settings of `lp_pullin` | `make test` (`lp_pullin_recommended`, `lp_pullin`) |
 | Code-error deviation against double precision, eight cases | at most 1.1 | 0.991 to 1.001, no recovery started | `make test` (`lp_accuracy`) |
 | S-curve zero crossings over +/-1 chip, kappa up to 0.5 | one | one unfiltered for M = 2, 4, 12 and for CBOC and TMBOC; through 4 MHz one for M = 2, CBOC and TMBOC, five to seven for M = 4 and 12 | `make test` (`pcf_scurve`, `pcf_mboc_cboc`, `pcf_mboc_tmboc`) |
-| C/N0 against the synthesized value, BPSK-R(1) and sine-BOC(1,1), 35 to 45 dB-Hz, 4 MHz and unfiltered | within 1 dB | -0.66 to +0.46 dB | `make test` (`top_cn0_bpsk_filtered`, `top_cn0_bpsk_unfiltered`, `top_cn0_boc_filtered`, `top_cn0_boc_unfiltered`) |
+| Side peak of sine-BOC(1,1) at handover (+/-Ts), recommended settings | never reported as code lock without the flag | never in 64 handovers at 40 dB-Hz in either build, flagged from the first dump; runs of the same test at 35 and 45 dB-Hz and at seeds 3 to 5 (256 handovers a level in the default build, 64 in the build without VE and VL) found none either | `make test` (`lp_monitor_side`, `lp_monitor_side_novevl`) |
+| Side-peak flags on the main peak, sine-BOC(1,1), 40 dB-Hz, recommended settings, 64 channels over 400 dumps | at least 98% of channels on the peak at the end | 1.02% of dumps flagged, 63 of 64 channels on the peak; in the build without VE and VL 0.04% and 0.26% (pilot, data), 64 of 64 | `make test` (`lp_monitor_main_40`, `lp_monitor_main_novevl`) |
+| C/N0 against the synthesized value, BPSK-R(1) and sine-BOC(1,1), 35 to 45 dB-Hz, 4 MHz and unfiltered | within 1 dB | -0.17 to -0.66 dB | `make test` (`top_cn0_bpsk_filtered`, `top_cn0_bpsk_unfiltered`, `top_cn0_boc_filtered`, `top_cn0_boc_unfiltered`) |
 | Code lock reported by a channel without signal, at least 50 dumps | never | never, 24 channels over 53 or 54 dumps each | `make test` (`top_no_signal_filtered` and the C/N0 tests) |
 | Second-order DLL and third-order PLL at the top level, code error after lock | within 0.05 chip | 0.030 chip at worst, five modulations | `make test` (`top_loop_*`) |
-| Doppler ramp of 50 Hz/s with a slope step, 40 dB-Hz, 4 MHz | lock held, no slip, within 0.05 chip | held for sine-BOC(1,1) (phase error 0.012 cycle mean, 0.012 deviation) and, time-scaled, for BPSK-R(1) and sine-BOC(1,1); missed for BPSK-R(1) at 1 ms and BPSK-R(10) (known issues) | `make test` (`top_dyn_*`) |
+| Doppler ramp of 50 Hz/s with a slope step, 40 dB-Hz, 4 MHz | lock held, no slip, within 0.05 chip | held for BPSK-R(1) (0.011 chip, phase error -0.007 +/- 0.025 cycle), sine-BOC(1,1) (0.023 chip, 0.006 +/- 0.018 cycle), both time-scaled, and BPSK-R(10) with 2 ms integrations (0.021 chip); BPSK-R(10) at 1 ms holds lock and 0.036 chip but flags false slips (known issues) | `make test` (`top_dyn_*`) |
 | MBOC tracked as sine-BOC(1,1), code error after lock | within 0.05 chip, no unflagged side peak | 0.023 chip (CBOC), 0.030 chip (TMBOC), no exception | `make test` (`top_mboc_cboc`, `top_mboc_tmboc`) |
-| Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +18.4 ps, +27 ps by the layout estimate | `make synth` |
-| Size, full build | | 551,166 cells (141,970 registers), 46 macros, 177,342 um^2 | `make synth` |
-| Cost of the two build options | | 49,052 cells, 8,926 registers, 6,499 um^2 (3.7%) | `make synth`, `make synth-noopt` |
-| Layout at 384 MHz, per unit | every net routed, no DRC violation, no negative slack at WC and BC | met for the engine, the loop processor and the registers with the measurement unit (figures in `syn/README.rst`) | `make pnr` |
-| Equivalence of netlist and RTL | proved | the eight engines, the loop processor, the registers with the measurement unit and the sample intake proved, and every routed unit; the whole flat netlist gave no answer | `make equiv-units`, `make equiv-routed`, `make equiv` |
+| Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +77.8 ps, +34 ps by the layout estimate | `make synth` |
+| Size, full build | | 550,753 cells (141,886 registers), 46 macros, 177,281 um^2 | `make synth` |
+| Cost of the two build options | | 49,818 cells, 8,926 registers, 6,525 um^2 (3.7%) | `make synth`, `make synth-noopt` |
+| Layout at 384 MHz, per unit | every net routed, no DRC violation, no negative slack at WC and BC | met for the engine, the loop processor with the monitor (setup slack 344.1 ps at WC, hold 8.1 ps at BC) and the registers with the measurement unit (figures in `syn/README.rst`) | `make pnr` |
+| Equivalence of netlist and RTL | proved | the loop processor proved on the current RTL, and the eight engines, the registers with the measurement unit and the sample intake on RTL whose synthesized files have not changed since; the routed loop processor proved on the current RTL and the routed engine and registers with the measurement unit on RTL whose synthesized files have not changed since; the whole flat netlist gave no answer | `make equiv-units`, `make equiv-routed`, `make equiv` |
 | One-engine netlist in a top-level tracking test | passes | passed, 1,333,671 cycles with no output mismatch against the RTL | `make gate-test` |
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
-| Mutants | 30, at most two waived | 40 rows: 37 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Tests | all pass | 104 passed, 4 known failing | `make test` |
-| CI run (`.ci/run`: lint, elab, test, formal, mutants) in a clean clone | passes | passed in 15 minutes on 8 cores | `.ci/run` |
-| Proofs | proved | 12 of 12, the held-record release bounded at 32 cycles | `make formal` |
-| Line and branch coverage of the RTL | 90% each | partial run, 52 of 92 tests: 97.9% of lines, 98.5% of branches (known issues) | `make coverage` |
+| Mutants | 30, at most two waived | 40 rows: 37 killed, 3 proved equivalent, none waived | `make mutants` |
+| Tests | all pass | 112 passed, 3 known failing | `make test` |
+| Seed sweep, every random test at ten more seeds | failures fixed or listed | 964 runs in rounds 1 to 10, round 9 cut to 4 of its 106 runs: 875 passed, 38 passed when rerun on a tree where model and RTL agreed, 29 known failing, 22 new failures, each fixed or listed (known issues) | `make seeds N=10` |
+| Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
+| Line and branch coverage of the RTL, per unit and in total | 90% each | 98.4% of lines and 98.8% of branches in total, every unit at 91% or more; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
+| CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants) in a clean clone | passes, about half an hour | passed in 26 minutes on 8 cores, of which `make coverage` took 625 s | `.ci/run` |
+
+Synthesis, layout and the netlist checks ran on the RTL after the last
+monitor change. Only bound checkers, which synthesis does not read, changed
+after it.
 
 ## Known issues
 
@@ -117,66 +125,80 @@ Each line gives the issue and its reason.
   removes most of the main lobes of these signals. The invariant holds with 8
   and 20 MHz filters (`pcf_scurve_wide`), and the top-level tests for M = 4
   and 12 use such filters.
-- `top_dyn_bpsk1` fails (known failing). The pilot channel reaches carrier lock
-  at dump 50 with a phase error near the 0.08-cycle PLI threshold and loses
-  it. It passes with a 10 Hz wide FLL, with which `top_dyn_boc11` fails the
-  same way, so the wide coefficient set of the test is at its edge.
-- `top_dyn_bpsk10` and `top_dyn_bpsk10_scaled` fail (known failing).
-  BPSK-R(10) through the 4 MHz filter reaches a code error of 0.117 and
-  0.129 chip after lock, against 0.05, and flags false cycle slips. A narrower
-  DLL was not tried.
-- A run of `make seeds N=10` finished two of its ten rounds (264 of 278 runs
-  passed, the rest known failing or listed here). New failures, each with its
-  seed: `top_boc_far_handover` at 44001 reports code lock without the
-  side-peak flag about 0.96 to 0.99 chip off the main peak until the watchdog
-  trips at block 340. The loop sits on a real correlation peak of that seed's
-  63-chip random test code, whose periodic autocorrelation at one chip is
-  -21/63: there |P| is 0.37 of the main peak, VE reads 0.70 to 0.80 of |P|
-  and the energy test passes, so the monitor rules of the specification call
-  it a lock, and the block and the model agree. Codes of 1,023 chips and more
-  have sidelobes below 0.07 and are always flagged there. The sine-BOC
-  handover tests should keep only codes whose lag-one autocorrelation is at
-  least -0.14 of the length; `top_commit_in_slot` at 27001 and 27002,
-  and at its listed seed under Verilator's random draw, holds the first
-  integration of a new generation to 4,096 +/-2 samples and sees 4,099, 4,091
-  and 4,093, while every dump still matches the model, so that bound should
-  follow the channel's code rate instead of a fixed tolerance; `lp_boc_side_peak` at 42001 has one channel that
-  does not end on the main peak; `top_cn0_boc_unfiltered` at 64001, 101 and 103
-  and `top_cn0_boc_filtered` at 101 fail at 35 dB-Hz, where one or two of
-  four sine-BOC channels never report code lock or start a false recovery,
-  and at 101 the filtered 40 dB-Hz channels read +1.1 dB; `top_dyn_boc11_scaled` at
-  71002 flags two records after lock.
-- With the recommended monitor settings, sine-BOC(1,1) at 40 dB-Hz sets the
-  side-peak flag on 3 to 9 of about 75 dumps a channel on the main peak (VE
-  or VL passes |P| on noise), which withholds code lock from about one record
-  in fifteen, and at 35 dB-Hz on 9 to 26 of 41 records. A SLIP_THR of 0.2
-  cycle flags false slips when C/N0 T is about 5. The pull-in margin with
-  these settings is thin (98.8% against 98%), because the energy ratio on the
-  main peak averages about 0.53 against the 0.375 threshold at 40 dB-Hz.
+- `top_dyn_bpsk10` and `top_dyn_bpsk10_scaled` fail (known failing) on false
+  cycle-slip flags only. BPSK-R(10) through the 4 MHz filter has a C/N0 T of
+  3.7 at 1 ms, where noise alone passes the 0.2-cycle slip threshold on 0.6
+  to 0.8% of dumps. Code error (0.036 chip at worst) and carrier lock meet the
+  target, and `top_dyn_bpsk10_2ms` passes. The single-dump slip rule of the
+  specification is the cause, and a rule over two dumps was not built.
+- The dynamics tests at 40 dB-Hz can flag one false slip in a few percent of
+  seeds (C/N0 T near 8.5 after the filter and quantizer, where noise passes
+  0.2 cycle on about 1e-4 of dumps).
+- Sine-BOC(1,1) at 35 dB-Hz and 1 ms integrations is not usable with the
+  recommended monitor settings. 23% of main-peak dumps are flagged, 127 false
+  recoveries start in 64 channels over 600 ms and 12 channels are idled
+  (`lp_monitor_main_35`). No setting within the register ranges removes it,
+  because every monitor test is decided on one dump at a C/N0 T of 3.2. For
+  the same reason `top_cn0_boc_unfiltered` and `top_cn0_boc_filtered` fail at
+  some seeds (64001, 64004, 64005, 63005), where a channel at 35 dB-Hz starts
+  a recovery before lock and its sweep outlasts the run.
+- Sine-BOC(1,1) C/N0 reads about 0.45 dB low at 45 dB-Hz with a seed spread
+  of about +/-0.4 dB, so `top_cn0_boc_filtered` at seed 63003 misses the 1 dB
+  limit by 0.01 dB. Tracking loss on the sharp peak and the estimator's log
+  table are the likely causes, and they were not separated.
+- `lp_boc_side_peak` fails at 3 of 30 derived seeds (42001, 42007, 42015). A
+  sine-BOC(3,1) channel is idled after three recoveries, because the sweep
+  returns to the offset of largest PCF energy, which can be one step (1/12
+  chip) off the peak, and the watchdog trips again before the DLL pulls in.
+- `top_loop_bpsk10` passes at seeds 62001 to 62009 with a worst code error of
+  0.046 chip against 0.05, so its margin is thin.
+- `make seeds N=10` did not finish. Rounds 1 to 8 and 10 ran in full and
+  round 9 ran 4 of its 106 runs. Rounds 1 and 2 ran on the RTL before the
+  monitor changes, and tests added later ran in round 10 only. Each run
+  compiles the tree of its start, so 36 runs that fell in the minutes between
+  a model change and its RTL change failed and passed when rerun.
+- `top_c_header` fails at seeds 31006 and 31010. The C program writes STOP
+  after block 110, and the scoreboard expects an update for block 111 that
+  the block drops, as the specification allows for an update in flight at a
+  STOP. Making every owed update optional at a session event did not clear
+  it, so the testbench's cause was not found.
+- `lp_boc_basic` fails at seed 41010. One sine-BOC(2,1) channel at its
+  tracking kappa carries the side-peak flag on the last dump, which the test's
+  end check reads alone.
+- In the build without VE and VL the energy test is the only side-peak test.
+  Its recommended threshold is 1/16 for M = 4 and it is open above M = 4, so
+  for M of 4 and more that build relies on the PCF discriminator to leave a
+  side peak. Side-peak handover in that build was measured at the loop
+  processor for sine-BOC(1,1) only (`lp_monitor_side_novevl`), and at the top
+  level by `top_boc_side_peak_novevl` with M = 2 and 4.
+- The dynamics tests and the recovery tests were rerun at their listed seeds
+  after the last change of the monitor, but not swept at other seeds.
+- The record release bound (32 cycles) is proved only to a depth of 32 cycles.
+  Induction fails at depths 34 and 48 on states that the lemmas allow, and
+  whether those states are reachable was not settled. The longest wait seen in
+  simulation is 19 cycles. The order and contents of released records are
+  proved for all time.
 - The held-record overwrite fixed in the release unit cannot be reached
-  through the loop processor's ports with legal timing. It is shown only by the
-  proof on the release unit, which is bounded (32 cycles, two channels), not by
-  a loop-processor or top-level test.
-- The mailbox proof covers `spt_sch_mbox` alone. That the scheduler applies an
-  update at its block when the session matches, and drops it otherwise, is not
-  proved (it is simulated by the engine tests).
-- `m040` (reset value of `slot_ready_q`) survives every loop-processor test
-  and is waived with its reason. It is thought equivalent, but its
-  equivalence run did not finish.
-- `m032` is proved equivalent by a SymbiYosys miter, because the equivalence
-  checker finds a legal difference at the module's ports and eqy fails on the
-  same partition (`tools/README.rst`).
-- `make coverage` has no complete run on this RTL and is not in CI. The
-  top-level tests take 450 to 630 s each in the coverage builds. A run stopped
-  after 52 of its 92 tests (one failing, `top_commit_in_slot`, as above) gave
-  97.9% of lines and 98.5% of branches in total, every unit at 90% or more but
-  the correlator's lines (88.9%, its saturation lines, whose tests had not
-  run) and the RAM wrapper with the package (66.7%), and 58 of 93 cover
-  points. Of the 35 unhit points, 23 are listed holes in `dv/cov/holes.txt`
-  (full integrations of 1 ms, between and 20 ms by modulation, M = 8 and 10,
-  START refused for parity), and 12 are not yet listed: the integration bins
-  above 20 ms, the reduced build, the state-RAM parity stop and the saturated
-  dump, most of whose tests had not run.
+  through the loop processor's ports with legal timing, so it is shown only by
+  the proof on the release unit, not by a loop-processor or top-level test.
+- The scheduler proof leaves the content of the context store free, so that
+  the store returns the session written back is not proved.
+- `m040` and `m032` are proved equivalent by SymbiYosys miters. The equivalence
+  checker gave no answer on `m040` in two runs of 900 s and found a legal
+  difference at the ports for `m032`, and eqy did not finish either
+  (`tools/README.rst`). The `m040` miter assumes that the eleven units it cuts
+  to black boxes answer alike in both copies.
+- The coverage run leaves out 21 tests (`dv/cov/runs.txt`). Eight were measured
+  as adding no point, and 13 long statistical runs (`top_dyn_*`, `top_cn0_*`,
+  `top_no_signal_filtered`, `lp_accuracy`) were left out for time without
+  being measured.
+- 31 cover bins are listed holes (`dv/cov/holes.txt`): no full integration of
+  1 ms or longer for any modulation but BPSK-R at 1 ms, no second integration
+  over 20 ms in any test, and no START refused for parity.
+- The loop-processor coverage bench builds at -O0, because one of its files did
+  not compile at -O1 within six CPU minutes, so its tests run several times
+  slower there than on the simulator.
+- The build without both options meets the layout estimate by 8 ps.
 - The full flat netlist was not proved equal to its RTL. Two runs ended
   without an answer (2,341 and 3,095 s), so the full-size build is proved unit
   by unit.
@@ -185,7 +207,10 @@ Each line gives the issue and its reason.
   61.6 us integrations. The 40-integration lock bound is unchanged.
 - Most top-level tests use short test codes (integrations of 61.6 us), because
   a 1 ms integration costs about six seconds of simulation a dump. The
-  recommended monitor settings are given for 1 ms.
+  recommended monitor settings are given for 1 ms, and the sine-BOC
+  handover tests keep only short codes whose lag-one autocorrelation is at
+  least -0.14 of the length, because a deeper sidelobe is a real correlation
+  peak that the monitor rules call a lock.
 - The channel-state RAM cannot be corrupted from the ports, so its parity
   error is tested only at engine level by a fault-injection test
   (`eng_ctx_parity`). The top-level parity test covers the code RAM.
