@@ -195,6 +195,8 @@ Each line gives the issue and its reason.
 - 31 cover bins are listed holes (`dv/cov/holes.txt`): no full integration of
   1 ms or longer for any modulation but BPSK-R at 1 ms, no second integration
   over 20 ms in any test, and no START refused for parity.
+- Coverage excludes 17 points by four rules of `dv/cov/exclusions.txt`, each
+  a case arm or branch whose body only returns, which Verilator never counts.
 - The loop-processor coverage bench builds at -O0, because one of its files did
   not compile at -O1 within six CPU minutes, so its tests run several times
   slower there than on the simulator.
