@@ -106,7 +106,7 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
 | Mutants | 30, at most two waived | 40 rows: 37 killed, 3 proved equivalent, none waived | `make mutants` |
 | Tests | all pass | 112 passed, 3 known failing | `make test` |
-| Seed sweep, every random test at ten more seeds | failures fixed or listed | 964 runs in rounds 1 to 10, round 9 cut to 4 of its 106 runs: 875 passed, 38 passed when rerun on a tree where model and RTL agreed, 29 known failing, 22 new failures, each fixed or listed (known issues) | `make seeds N=10` |
+| Seed sweep, every random test at ten more seeds | failures fixed or listed | 1,073 runs in rounds 1 to 10: 984 passed, 38 passed when rerun on a tree where model and RTL agreed, 29 known failing, 22 new failures, each fixed or listed (known issues); round 9 ran last, on the final tree, with 111 passed and 2 known failing | `make seeds N=10` |
 | Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
 | Line and branch coverage of the RTL, per unit and in total | 90% each | 98.4% of lines and 98.8% of branches in total, every unit at 91% or more; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
 | CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants) in a clean clone | passes, about half an hour | passed in 26 minutes on 8 cores, of which `make coverage` took 625 s | `.ci/run` |
@@ -152,11 +152,12 @@ Each line gives the issue and its reason.
   chip) off the peak, and the watchdog trips again before the DLL pulls in.
 - `top_loop_bpsk10` passes at seeds 62001 to 62009 with a worst code error of
   0.046 chip against 0.05, so its margin is thin.
-- `make seeds N=10` did not finish. Rounds 1 to 8 and 10 ran in full and
-  round 9 ran 4 of its 106 runs. Rounds 1 and 2 ran on the RTL before the
-  monitor changes, and tests added later ran in round 10 only. Each run
-  compiles the tree of its start, so 36 runs that fell in the minutes between
-  a model change and its RTL change failed and passed when rerun.
+- The rounds of `make seeds N=10` ran on different trees. Rounds 1 and 2 ran
+  on the RTL before the monitor changes, rounds 3 to 8 and 10 while they
+  landed, and round 9 on the final tree. Tests added during the sweep ran in
+  rounds 9 and 10 only. Each run compiles the tree of its start, so 36 runs
+  that fell in the minutes between a model change and its RTL change failed
+  and passed when rerun.
 - `top_c_header` fails at seeds 31006 and 31010. The C program writes STOP
   after block 110, and the scoreboard expects an update for block 111 that
   the block drops, as the specification allows for an update in flight at a
