@@ -106,7 +106,7 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
 | Mutants | 30, at most two waived | 40 rows: 37 killed, 3 proved equivalent, none waived | `make mutants` |
 | Tests | all pass | 112 passed, 3 known failing | `make test` |
-| Seed sweep, every random test at ten more seeds | failures fixed or listed | 1,073 runs in rounds 1 to 10: 984 passed, 38 passed when rerun on a tree where model and RTL agreed, 29 known failing, 22 new failures, each fixed or listed (known issues); round 9 ran last, on the final tree, with 111 passed and 2 known failing | `make seeds N=10` |
+| Seed sweep, every random test at ten more seeds | failures fixed or listed | 1,073 runs in rounds 1 to 10: 983 passed, 38 passed when rerun on a tree where model and RTL agreed, 30 known failing, 22 new failures, each fixed or listed (known issues); round 9 ran last, on the final tree, with 111 passed and 2 known failing | `make seeds N=10` |
 | Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
 | Line and branch coverage of the RTL, per unit and in total | 90% each | 98.4% of lines and 98.8% of branches in total, every unit at 91% or more; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
 | CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants) in a clean clone | passes, about half an hour | passed in 26 minutes on 8 cores, of which `make coverage` took 625 s | `.ci/run` |
