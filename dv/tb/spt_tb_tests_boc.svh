@@ -20,14 +20,16 @@ class spt_test_boc extends spt_test;
     return ch;
   endfunction
 
-  // Lag-one autocorrelation of a channel's code in chips, the worse of the two
-  // signs that the secondary code can give the wrap from the last chip to the first
-  function int lag_one_corr(spt_chan ch);
+  // Lag-one autocorrelation of a channel's code in chips. With a secondary code
+  // the wrap from the last chip to the first can take either sign, so the lower
+  // or the higher of the two is returned, as asked.
+  function int lag_one_corr(spt_chan ch, bit high = 1'b0);
     int inner, wrap;
     inner = 0;
     for (int k = 0; k + 1 < int'(ch.code_len); k++) inner += ch.sig.code[k] == ch.sig.code[k + 1] ? 1 : -1;
     wrap = ch.sig.code[ch.code_len - 1] == ch.sig.code[0] ? 1 : -1;
-    return ch.sig.sec_len > 0 ? inner - 1 : inner + wrap;
+    if (ch.sig.sec_len > 0) wrap = high ? 1 : -1;
+    return inner + wrap;
   endfunction
 
   // Flip chips of a short random code, lowest index first, until its lag-one
@@ -54,24 +56,24 @@ class spt_test_boc extends spt_test;
     ceiling_chips = int'($floor(0.14 * real'(ch.code_len)));
     drawn = lag_one_corr(ch);
     flips = 0;
-    while (lag_one_corr(ch) < floor_chips || lag_one_corr(ch) > ceiling_chips) begin
+    while (lag_one_corr(ch) < floor_chips || lag_one_corr(ch, 1'b1) > ceiling_chips) begin
       int was, chip;
       bit raise;
-      was = lag_one_corr(ch);
-      raise = was < floor_chips;
+      raise = lag_one_corr(ch) < floor_chips;
+      was = lag_one_corr(ch, !raise);
       chip = -1;
       for (int k = 0; k < int'(ch.code_len) && chip < 0; k++) begin
         ch.sig.code[k] = !ch.sig.code[k];
-        if (raise ? lag_one_corr(ch) > was : lag_one_corr(ch) < was) chip = k;
+        if (raise ? lag_one_corr(ch) > was : lag_one_corr(ch, 1'b1) < was) chip = k;
         ch.sig.code[k] = !ch.sig.code[k];
       end
       if (chip < 0) $fatal(1, "channel %0d: no chip flip moves the lag-one autocorrelation %0d", ch.channel, was);
       ch.sig.code[chip] = !ch.sig.code[chip];
       flips++;
     end
-    note($sformatf("channel %0d: lag-one autocorrelation %0d/%0d, kept within %0d to %0d, %0d chips flipped to %0d/%0d",
+    note($sformatf("channel %0d: lag-one autocorrelation %0d/%0d, kept within %0d to %0d, %0d chips flipped to %0d to %0d/%0d",
                    ch.channel, drawn, ch.code_len, floor_chips, ceiling_chips, flips, lag_one_corr(ch),
-                   ch.code_len));
+                   lag_one_corr(ch, 1'b1), ch.code_len));
   endfunction
 
   function string boc_str(spt_chan ch);
