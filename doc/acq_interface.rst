@@ -168,9 +168,10 @@ Replica
    is odd. The value passed to the FFT is ``REPLICA_LEVEL`` (1024) times the
    sign, with imaginary part 0, and the zeros of the padded half are 0.
 
-   A parity error in a code word read for the replica ends the job with cause
-   PARITY and raises the PARITY interrupt. No bin record is emitted for that
-   job.
+   A parity error in a code word whose chips the replica uses ends the job
+   with cause PARITY and raises the PARITY interrupt. No bin record is emitted
+   for that job, and the code FFT saturation count of its summary is not
+   defined.
 
 Search
 ------
@@ -228,8 +229,8 @@ Power and accumulation
 
    Lag ``t`` of block ``k`` adds into cell ``(t - o) mod N``. Block 0 of a bin writes
    ``p`` into its cells, and each later block replaces the cell with
-   ``min(cell + p, 2^32 - 1)``. A cell that was held at ``2^32 - 1`` sets the
-   record's CELL_SAT flag. Choose ``d_b`` as the drift of the correlation peak in
+   ``min(cell + p, 2^32 - 1)``. A block in which ``cell + p`` exceeds
+   ``2^32 - 1`` for any cell sets the record's CELL_SAT flag. Choose ``d_b`` as the drift of the correlation peak in
    cells a block, positive when the peak moves to higher lags, so that every
    block adds into the cells of block 0.
 
@@ -418,9 +419,10 @@ and with cause CONFIG when any of these holds:
 
 ABORT ends the running job at the next block boundary: the sequencer feeds no
 further block, the blocks already fed finish, every bin whose last block was
-fed gives its record, and the summary has cause ABORTED. A queued job is
-removed and gives a summary of cause CANCELLED with no bins. ABORT with no job
-has no effect.
+fed gives its record, and the summary has cause ABORTED. An ABORT after the
+last block was fed still gives cause ABORTED. A queued job is removed and
+gives a summary of cause CANCELLED with no bins. ABORT with no job has no
+effect.
 
 A refused command has no effect. Its cause is kept in ``STATUS[11:8]`` and
 raises REFUSED.

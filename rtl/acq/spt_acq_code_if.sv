@@ -26,6 +26,7 @@ interface spt_acq_code_if
   logic                          replica_zero;
   logic                          replica_negative;
   logic                          replica_last;
+  // A parity error pulses no later than the replica's last sample
   logic                          parity_error;
 
   modport host (

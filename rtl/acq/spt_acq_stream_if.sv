@@ -12,6 +12,7 @@ interface spt_acq_stream_if
   logic                          last;
   logic signed [FFT_W-1:0]       re;
   logic signed [FFT_W-1:0]       im;
+  // The saturation fields of meta are final on the last beat only
   frame_meta_t                   meta;
   logic [SAT_COUNT_W-1:0]        sat_count;
 
