@@ -400,7 +400,8 @@ Job queue and commands
 ----------------------
 
 The job registers are staged. The command START copies them into a queue
-that holds at most two jobs, the running one included. A job leaves the queue
+that holds at most two jobs, the running one included. A job holds its place
+until its summary has entered the record FIFO, whatever its cause. A job leaves the queue
 and starts when the previous job has ended and no capture is in progress.
 Writes to the job registers never change a queued or running job.
 
@@ -630,7 +631,7 @@ Requests that meet
    * - ABORT in mid-block, or while the stream is held
      - The block finishes, and the summary follows the last record once the stream takes it.
    * - ABORT and START in one write
-     - ABORT acts first, then START queues the new job.
+     - ABORT acts first. START then queues the new job if the queue has a place. With two jobs in the queue it is refused with cause BUSY, because the aborted and the cancelled job hold their places until their summaries.
    * - Job register write and START in consecutive cycles
      - START copies the registers as they are after the write.
    * - A read and a write of one register in the same cycle
