@@ -40,6 +40,7 @@ help:
 	@echo "make equiv   proof that the full-size netlist equals the RTL (equiv-units: unit by unit; equiv-routed: the routed units)"
 	@echo "make gate-test, gate-reset  the one-engine netlist in the simulator: $(GATE_TEST), and reset from unknown values"
 	@echo "make pnr     synthesis, place and route of each unit of PNR_UNITS ($(PNR_UNITS)) at both corners, then the figures"
+	@echo "make lint-acq, elab-acq, synth-acq  the acquisition engine ($(ACQ_TOP), $(ACQ_RTL_F)) alone"
 	@echo "make clean   remove $(BUILD)/"
 	@echo "Builds: default, and noopt ($(PARAMS_noopt)); lint-noopt etc. run one."
 
@@ -54,14 +55,14 @@ check-files:
 	@grep -qsE '^\s*module\s+$(TOP)\b' $(call listed,$(RTL_F)) /dev/null || \
 	  { echo "ERROR: missing top: no file of $(RTL_F) declares module $(TOP) (rtl/$(TOP).sv not written or not listed)"; exit 1; }
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-acq
 $(addprefix lint-,$(BUILDS)): lint-%: check-files
 	@echo "== lint ($*): verilator"
 	$(VERILATOR_LINT) $(PARAMS_$*) $(WAIVERS) -f $(RTL_F) -f $(MODELS_F) -f $(CHK_F)
 	@echo "== lint ($*): slang"
 	$(SLANG_LINT) $(PARAMS_$*) -f $(RTL_F) -f $(MODELS_F) -f $(CHK_F)
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-acq
 $(addprefix elab-,$(BUILDS)): elab-%: check-files
 	@echo "== elab ($*): synthesis lint"
 	$(SYNTH_LINT) $(PARAMS_$*) $(call SYNTH_MACROS,$(call listed,$(MODELS_F))) -f $(RTL_F)
@@ -140,3 +141,39 @@ coverage: check-files
 	  --opt-fast '$(COV_OPT_FAST)' --out $(BUILD)/cov -j $(COV_JOBS)
 formal:
 	$(PYTHON) dv/formal/run_formal.py --sby '$(SBY)' --out $(BUILD)/formal -j $(NPROC)
+
+# Acquisition engine: its own top, file lists and constraints
+ACQ_TOP   := spt_acq_top
+ACQ_RTL_F := rtl/spt_acq.f
+ACQ_CHK_F := rtl/spt_acq_chk.f
+ACQ_SDC   := syn/spt_acq_top.sdc
+.PHONY: check-files-acq lint-acq elab-acq synth-acq
+
+check-files-acq:
+	@for l in $(ACQ_RTL_F) $(ACQ_CHK_F) $(MODELS_F); do \
+	  [ -f $$l ] || { echo "ERROR: missing file list $$l"; exit 1; }; \
+	  for f in $$(grep -v '^[[:space:]]*[-+]' $$l); do \
+	    [ -f $$f ] || { echo "ERROR: missing file $$f (named in $$l)"; exit 1; }; \
+	  done; \
+	done
+	@grep -qsE '^\s*module\s+$(ACQ_TOP)\b' $(call listed,$(ACQ_RTL_F)) /dev/null || \
+	  { echo "ERROR: missing top: no file of $(ACQ_RTL_F) declares module $(ACQ_TOP)"; exit 1; }
+
+lint-acq: TOP := $(ACQ_TOP)
+lint-acq: check-files-acq
+	@echo "== lint (acq): verilator"
+	$(VERILATOR_LINT) $(WAIVERS) -f $(ACQ_RTL_F) -f $(MODELS_F) -f $(ACQ_CHK_F)
+	@echo "== lint (acq): slang"
+	$(SLANG_LINT) -f $(ACQ_RTL_F) -f $(MODELS_F) -f $(ACQ_CHK_F)
+
+elab-acq: TOP := $(ACQ_TOP)
+elab-acq: check-files-acq
+	@echo "== elab (acq): synthesis lint"
+	$(SYNTH_LINT) $(call SYNTH_MACROS,$(call listed,$(MODELS_F))) -f $(ACQ_RTL_F)
+
+# Synthesis of the full-size acquisition engine at the slow corner
+synth-acq: TOP := $(ACQ_TOP)
+synth-acq: RTL_F := $(ACQ_RTL_F)
+synth-acq: SYN_SDC := $(ACQ_SDC)
+synth-acq: check-files-acq
+	$(SYNTH) --out $(SYN_DIR)/acq

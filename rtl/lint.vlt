@@ -14,3 +14,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/spt_*_if.sv" -match "*'rst_n'*"
 
 // The scheduler only passes the secondary-code option on to the datapath.
 lint_off -rule UNUSEDPARAM -file "*rtl/spt_sch.sv" -match "*SECONDARY_ENABLE*"
+
+// The acquisition engine's package holds constants shared with testbenches and
+// firmware (register map, record types, causes).
+lint_off -rule UNUSEDPARAM -file "*rtl/acq/spt_acq_pkg.sv"
+
+// The acquisition engine's interfaces take clk and rst_n for the checkers.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/spt_acq_*_if.sv" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/acq/spt_acq_*_if.sv" -match "*'rst_n'*"
+
+// ABORT is the command's name in the specification and the register header.
+lint_off -rule SYMRSVDWORD -file "*rtl/acq/spt_acq_job_if.sv" -match "*abort*"
