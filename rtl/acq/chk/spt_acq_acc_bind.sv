@@ -1,0 +1,41 @@
+// Accumulator checker binding
+
+bind spt_acq_acc spt_acq_acc_chk #(
+    .N_MAX(N_MAX)
+) u_acc_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_valid        (in.valid),
+    .in_first        (in.first),
+    .in_last         (in.last),
+    .in_kind         (in.meta.kind),
+    .in_last_block   (in.meta.last_block),
+    .bin_valid       (bin_out.valid),
+    .frame_done      (bin_out.frame_done),
+    .s1_read         (u_cells.s1_read),
+    .s1_cell         (u_cells.s1_cell),
+    .s2_keep         (u_cells.s2_keep_q),
+    .s2_add          (u_cells.s2_add_q),
+    .s2_cell         (u_cells.s2_cell_q),
+    .s2_forward      (u_cells.s2_forward_q),
+    .s3_keep         (u_cells.s3_keep_q),
+    .s3_add          (u_cells.s3_add_q),
+    .s3_cell         (u_cells.s3_cell_q),
+    .s3_forward      (u_cells.s3_forward_q),
+    .s3_forward_value(u_cells.s3_forward_value_q),
+    .old_value       (u_cells.old_value),
+    .r_valid         (u_cells.r_valid),
+    .r_cell          (u_cells.r_cell),
+    .r_value         (u_cells.r_value),
+    .queue_valid     (u_cells.queue_valid_q),
+    .queue_cell      (u_cells.queue_index_q),
+    .bank_push       (u_cells.bank_push),
+    .bank_pop        (u_cells.bank_pop),
+    .bank_read       (u_cells.bank_read),
+    .bank_we         (u_cells.bank_we),
+    .delay_we        (u_peak.delay_we),
+    .delay_read      (u_peak.delay_read),
+    .delay_read_bank (u_peak.delay_read_pos[0]),
+    .head_write      (u_peak.head_write),
+    .head_read       (u_peak.head_read)
+);

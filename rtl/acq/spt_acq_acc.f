@@ -1,0 +1,3 @@
+rtl/acq/spt_acq_acc_cells.sv
+rtl/acq/spt_acq_acc_peak.sv
+rtl/acq/spt_acq_acc.sv
