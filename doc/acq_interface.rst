@@ -389,12 +389,13 @@ beat of each. Reserved bits are 0.
 Every saturation count stops at 0xFFFF. The causes are 0 DONE, 1 ABORTED, 2
 PARITY and 3 CANCELLED. The cycle count runs from the cycle in which the job
 leaves the queue to the cycle in which its summary's first beat enters the
-record FIFO. Its value depends on stream backpressure and is not part of the
+record FIFO. The cycle in which the job leaves the queue counts as 0. Its value depends on stream backpressure and is not part of the
 bit-exact model, which checks it against the bound in Timing.
 
 The record FIFO holds four records and one summary. A bin starts only when its
 record has a place, so a held stream pauses the search between bins and no
-record is ever lost.
+record is ever lost. A summary waits until the previous summary has left the
+FIFO, and the next job starts only after its own job's summary has entered it.
 
 Job queue and commands
 ----------------------
