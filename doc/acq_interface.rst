@@ -109,15 +109,16 @@ Input power
    ``PWR_LOG`` (truncated), ``PWR_COUNT`` increments, and the next window
    starts. Reset and the command PWR_RESTART start a new window with the next
    output and clear ``PWR_COUNT``. The window runs on every resampler output,
-   whether or not a capture is running, across capture restarts.
+   whether or not a capture is running, across capture restarts. While
+   ``RATE`` is below its minimum the power measurement is undefined.
 
 Capture
    The command CAPTURE starts a capture of ``CAP_LEN`` outputs (a multiple of 4,
    4 to ``SNAP_SAMPLES``). With ``CAP_CTRL[0]`` (TIMED) clear, the capture's
    first input sample is the first sample accepted in the cycle after the
-   command is performed or later. With TIMED set, it is the sample whose count
-   equals ``CAP_AT``, or, if that count has already passed when the command is
-   performed, the first sample accepted after it. At that first sample the
+   command is performed or later. With TIMED set, it is the first sample accepted in the cycle after the
+   command is performed or later whose count is at least ``CAP_AT``, which is
+   the sample of count ``CAP_AT`` unless that has already passed. At that first sample the
    resampler restarts (phase 0, sums 0, before the sample is added), and its
    count is reported in ``CAP_START``. The capture stores the next ``CAP_LEN``
    outputs, then ends, sets the snapshot valid with length ``CAP_LEN`` and

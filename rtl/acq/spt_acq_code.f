@@ -1,0 +1,1 @@
+rtl/acq/spt_acq_code.sv
