@@ -7,9 +7,7 @@ interface spt_acq_snap_if
   input logic rst_n
 );
 
-  // Data returns exactly SNAP_READ_LATENCY cycles after rd_en
-  localparam int unsigned SNAP_READ_LATENCY = 2;
-
+  // Data returns exactly two cycles after rd_en
   logic                    rd_en;
   logic [15:0]             rd_addr;
   logic                    rd_valid;

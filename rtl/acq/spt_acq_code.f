@@ -1,1 +1,0 @@
-rtl/acq/spt_acq_code.sv
