@@ -668,6 +668,39 @@ Memories
 --------
 
 Every memory of more than 4,096 bits is built from the PDK's single-port
-macros through the RAM wrapper. Delay lines and the accumulator are read and
-written every cycle, so they are two words wide, read on one cycle and written
-on the next.
+macros through the RAM wrapper. The FFT delay lines are read and written every
+cycle, so they hold pairs of values, read on one cycle and written on the
+next. The accumulator is split into four banks by cell, so that each bank is
+read once every four cycles and its writes fit between the reads. The count
+below is for the default parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Macros
+   * - Snapshot
+     - 32,768 x 32
+     - 16 fakeram7_2048x39
+   * - Code banks
+     - 2 x (320 x 33)
+     - 2 fakeram7_2048x39
+   * - Code spectrum
+     - 65,536 x 32
+     - 32 fakeram7_2048x39
+   * - Delay lines of one FFT, spans 2^15 to 2^8
+     - 16,382 to 126 pairs of 64 bits
+     - 15 fakeram7_2048x39, 7 fakeram_256x64, 1 fakeram7_128x64
+   * - Accumulator
+     - 4 x (8,192 x 32)
+     - 16 fakeram7_2048x39
+   * - First cells of the peak search
+     - 256 x 32
+     - 1 fakeram7_256x32
+   * - Total, both FFTs counted
+     -
+     - 126 fakeram7_2048x39, 14 fakeram_256x64, 2 fakeram7_128x64, 1 fakeram7_256x32 (143 macros)
+
+Smaller memories (delay lines of spans 2^7 and below, the record FIFO and the
+delay line of the exclusion search) are flops.
