@@ -691,7 +691,7 @@ below is for the default parameters.
      - 32 fakeram7_2048x39
    * - Delay lines of one FFT, spans 2^15 to 2^8
      - 16,382 to 126 pairs of 64 bits
-     - 15 fakeram7_2048x39, 7 fakeram_256x64, 1 fakeram7_128x64
+     - 30 fakeram7_2048x39, 7 fakeram_256x64, 1 fakeram7_128x64
    * - Accumulator
      - 4 x (8,192 x 32)
      - 16 fakeram7_2048x39
