@@ -28,6 +28,16 @@ module spt_acq_fft_chk
 
   assign frame_end = (COUNT_W'(1) << log_l) - 1'b1;
 
+  // Follow the reset one cycle late
+  // The disable condition of a concurrent assertion is read after the clock
+  // edge's updates, so a reset that ends at the edge where the unit samples it
+  // would not disable that edge's checks without this copy.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+  end
+
   // Count the beats of the open input and output frames
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -53,24 +63,24 @@ module spt_acq_fft_chk
 
   // Check the input frames
   a_in_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     in_valid && in_first |-> log_l >= LOG_N_W'(LOG_N_MIN) && log_l <= LOG_N_W'(LOG_L_MAX));
   a_in_starts_with_first :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_open_q |-> in_first);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) in_valid && !in_open_q |-> in_first);
   a_in_no_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_open_q |-> !in_first);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) in_valid && in_open_q |-> !in_first);
   a_in_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) in_open_q |-> in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) in_open_q |-> in_valid);
   a_in_last_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     in_valid |-> in_last == ((in_first ? '0 : in_beats_q) == frame_end));
 
   // Check that the length holds while a frame is inside
   a_length_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) inside_q != '0 |-> $stable(log_l));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) inside_q != '0 |-> $stable(log_l));
   // Check that the frame information has a place, two frames between last beats at most
   a_two_frames_held :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) held_q != 2'd3);
 
   // Check the output frames
   a_reset_quiet :
@@ -78,15 +88,15 @@ module spt_acq_fft_chk
   a_out_valid_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(out_valid));
   a_out_starts_with_first :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_open_q |-> out_first);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) out_valid && !out_open_q |-> out_first);
   a_out_no_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_open_q |-> !out_first);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) out_valid && out_open_q |-> !out_first);
   a_out_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) out_open_q |-> out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) out_open_q |-> out_valid);
   a_out_last_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q)
     out_valid |-> out_last == ((out_first ? '0 : out_beats_q) == frame_end));
   a_out_after_in :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_first |-> inside_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) out_valid && out_first |-> inside_q != '0);
 
 endmodule
