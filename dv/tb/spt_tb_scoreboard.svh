@@ -135,17 +135,16 @@ class spt_scoreboard;
     session_events++;
     dump_in_race = 1'b0;
     for (int k = seen_recs[c].size() - 1; k >= 0; k--) begin
-      dump_rec_t rec;
       if (now - seen_cycles[c][k] > longint'(race_cycles)) break;
-      rec = seen_recs[c][k];
-      if (rec.kind == REC_DUMP) begin
-        dump_in_race = 1'b1;
-        optional_upd[upd_key(c, rec.session, rec.sample[SAMPLE_TAG_W-1:OFFSET_W] + 32'd2)] = 1'b1;
-      end else begin
-        optional_rec[rec_key(c, rec.sample)] = 1'b1;
-      end
+      dump_in_race |= mark_optional(c, seen_recs[c][k]);
       races++;
     end
+
+    // The model runs a block's slots and loop processor at its hand-over, so it
+    // has already taken records that the engine transfers after this event. The
+    // loop processor judges those against the new session and drops them, or
+    // keeps them while the write is still on its way in.
+    foreach (model.exp_dump[c][k]) dump_in_race |= mark_optional(c, model.exp_dump[c][k]);
     if (!dump_in_race) return;
     for (int i = 0; i < model.exp_rec[c].size(); i++) begin
       string key;
@@ -156,6 +155,16 @@ class spt_scoreboard;
     end
     loose_kappa[c] = 1'b1;
     loose_slip[c] = 1'b1;
+  endfunction
+
+  // Make the output of one record optional; true for a dump
+  function bit mark_optional(int unsigned c, dump_rec_t rec);
+    if (rec.kind == REC_DUMP) begin
+      optional_upd[upd_key(c, rec.session, rec.sample[SAMPLE_TAG_W-1:OFFSET_W] + 32'd2)] = 1'b1;
+      return 1'b1;
+    end
+    optional_rec[rec_key(c, rec.sample)] = 1'b1;
+    return 1'b0;
   endfunction
 
   // Kappa stays loose up to the new session's first dump, the slip bit up to its next record

@@ -605,6 +605,15 @@ class spt_test_c_header extends spt_test;
     // The C program runs in the top and reports its error count
     check(spt_c_port::attached, "no C program in this build (file list dv/tb/tb_top_c.f)");
     if (!spt_c_port::attached) return;
+
+    // Follow the program's START and STOP, which fall anywhere in a block
+    env.sb.start_watch();
+    fork
+      forever begin
+        @(posedge env.vif.clk);
+        env.sb.watch_sessions();
+      end
+    join_none
     spt_c_port::request = 1'b1;
     while (!spt_c_port::done) @(posedge env.vif.clk);
     check(spt_c_port::errors == 0, $sformatf("C program: %0d errors", spt_c_port::errors));

@@ -158,11 +158,6 @@ Each line gives the issue and its reason.
   rounds 9 and 10 only. Each run compiles the tree of its start, so 36 runs
   that fell in the minutes between a model change and its RTL change failed
   and passed when rerun.
-- `top_c_header` fails at seeds 31006 and 31010. The C program writes STOP
-  after block 110, and the scoreboard expects an update for block 111 that
-  the block drops, as the specification allows for an update in flight at a
-  STOP. Making every owed update optional at a session event did not clear
-  it, so the testbench's cause was not found.
 - `lp_boc_basic` fails at seed 41010. One sine-BOC(2,1) channel at its
   tracking kappa carries the side-peak flag on the last dump, which the test's
   end check reads alone.
