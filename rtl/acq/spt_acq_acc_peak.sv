@@ -48,7 +48,8 @@ module spt_acq_acc_peak
   localparam int unsigned FINISH_STAGES = 6;
   localparam int unsigned BYTE_W = 8;
   localparam int unsigned PIECES = CELL_W / BYTE_W;
-  localparam int unsigned PIECE_W = THR_W + BYTE_W;
+  localparam int unsigned THR_BYTES = THR_W / BYTE_W;
+  localparam int unsigned PIECE_W = 2 * BYTE_W;
   localparam int unsigned PAIR_W = 2 * HALF_W;
 
   // A value and its cell, ordered so that the larger key wins a tie by the lower cell
@@ -67,6 +68,14 @@ module spt_acq_acc_peak
       return b;
     end
     return a;
+  endfunction
+
+  // Product of two mean bytes and two threshold bytes from their four byte products
+  function automatic logic [PAIR_W-1:0] join_pieces(
+      input logic [PIECE_W-1:0] low_low, input logic [PIECE_W-1:0] low_high,
+      input logic [PIECE_W-1:0] high_low, input logic [PIECE_W-1:0] high_high);
+    return PAIR_W'(low_low) + (PAIR_W'(low_high) << BYTE_W) + (PAIR_W'(high_low) << BYTE_W)
+         + (PAIR_W'(high_high) << (2 * BYTE_W));
   endfunction
 
   // Job constants
@@ -141,7 +150,7 @@ module spt_acq_acc_peak
   logic [       CELL_W-1:0] fin_right_q;
   logic [   CELL_SUM_W-1:0] fin_sum_q;
   logic [       CELL_W-1:0] fin_mean_q;
-  logic [      PIECE_W-1:0] piece_q           [PIECES];
+  logic [      PIECE_W-1:0] piece_q           [PIECES] [THR_BYTES];
   logic [       PAIR_W-1:0] pair_low_q;
   logic [       PAIR_W-1:0] pair_high_q;
   logic [    PRODUCT_W-1:0] product_q;
@@ -314,12 +323,14 @@ module spt_acq_acc_peak
     end
     if (finish_q[1]) begin
       for (int k = 0; k < PIECES; k++) begin
-        piece_q[k] <= fin_mean_q[k*BYTE_W+:BYTE_W] * thr;
+        for (int j = 0; j < THR_BYTES; j++) begin
+          piece_q[k][j] <= fin_mean_q[k*BYTE_W+:BYTE_W] * thr[j*BYTE_W+:BYTE_W];
+        end
       end
     end
     if (finish_q[2]) begin
-      pair_low_q  <= PAIR_W'(piece_q[0]) + PAIR_W'({piece_q[1], {BYTE_W{1'b0}}});
-      pair_high_q <= PAIR_W'(piece_q[2]) + PAIR_W'({piece_q[3], {BYTE_W{1'b0}}});
+      pair_low_q  <= join_pieces(piece_q[0][0], piece_q[0][1], piece_q[1][0], piece_q[1][1]);
+      pair_high_q <= join_pieces(piece_q[2][0], piece_q[2][1], piece_q[3][0], piece_q[3][1]);
     end
     if (finish_q[3]) begin
       product_q <= {

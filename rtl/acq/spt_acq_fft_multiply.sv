@@ -34,9 +34,44 @@ module spt_acq_fft_multiply
   localparam int unsigned STAGES = TWIDDLE_DELAY + 2;
   localparam int unsigned PRODUCT_W = FFT_W + TWIDDLE_W;
   localparam int unsigned SUM_W = PRODUCT_W + 2;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned VALUE_HIGH_W = FFT_W - BYTE_W;
+  localparam int unsigned TWIDDLE_HIGH_W = TWIDDLE_W - BYTE_W;
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(4096);
   localparam logic signed [SUM_W-1:0] PART_MAX = SUM_W'(32767);
   localparam logic signed [SUM_W-1:0] PART_MIN = -SUM_W'(32768);
+
+  // Products of the bytes of a value and a twiddle, the high bytes signed
+  typedef struct packed {
+    logic signed [VALUE_HIGH_W+TWIDDLE_HIGH_W-1:0] high_high;
+    logic signed [VALUE_HIGH_W+BYTE_W:0]           high_low;
+    logic signed [BYTE_W+TWIDDLE_HIGH_W:0]         low_high;
+    logic signed [2*BYTE_W+1:0]                    low_low;
+  } split_t;
+
+  function automatic split_t multiply(input logic signed [FFT_W-1:0] value,
+                                      input logic signed [TWIDDLE_W-1:0] twiddle);
+    logic signed [VALUE_HIGH_W-1:0] value_high;
+    logic signed [BYTE_W:0] value_low;
+    logic signed [TWIDDLE_HIGH_W-1:0] twiddle_high;
+    logic signed [BYTE_W:0] twiddle_low;
+    split_t result;
+    value_high = value[FFT_W-1:BYTE_W];
+    value_low = {1'b0, value[BYTE_W-1:0]};
+    twiddle_high = twiddle[TWIDDLE_W-1:BYTE_W];
+    twiddle_low = {1'b0, twiddle[BYTE_W-1:0]};
+    result.high_high = value_high * twiddle_high;
+    result.high_low = value_high * twiddle_low;
+    result.low_high = value_low * twiddle_high;
+    result.low_low = value_low * twiddle_low;
+    return result;
+  endfunction
+
+  function automatic logic signed [PRODUCT_W-1:0] join_bytes(input split_t product);
+    return (PRODUCT_W'(product.high_high) <<< (2 * BYTE_W))
+         + (PRODUCT_W'(product.high_low) <<< BYTE_W) + (PRODUCT_W'(product.low_high) <<< BYTE_W)
+         + PRODUCT_W'(product.low_low);
+  endfunction
 
   logic                          valid_q           [     STAGES-1];
   logic                          first_q           [     STAGES-1];
@@ -47,10 +82,14 @@ module spt_acq_fft_multiply
 
   logic signed [  TWIDDLE_W-1:0] twiddle_re;
   logic signed [  TWIDDLE_W-1:0] twiddle_im;
-  logic signed [  PRODUCT_W-1:0] re_re_q;
-  logic signed [  PRODUCT_W-1:0] im_im_q;
-  logic signed [  PRODUCT_W-1:0] re_im_q;
-  logic signed [  PRODUCT_W-1:0] im_re_q;
+  split_t                        re_re_q;
+  split_t                        im_im_q;
+  split_t                        re_im_q;
+  split_t                        im_re_q;
+  logic signed [  PRODUCT_W-1:0] re_re;
+  logic signed [  PRODUCT_W-1:0] im_im;
+  logic signed [  PRODUCT_W-1:0] re_im;
+  logic signed [  PRODUCT_W-1:0] im_re;
   logic signed [      SUM_W-1:0] sum_re;
   logic signed [      SUM_W-1:0] sum_im;
   logic signed [      SUM_W-1:0] shifted_re;
@@ -106,21 +145,26 @@ module spt_acq_fft_multiply
     end
   end
 
-  // Multiply the parts
+  // Multiply the parts byte by byte
   always_ff @(posedge clk) begin
-    re_re_q <= re_q[TWIDDLE_DELAY-1] * twiddle_re;
-    im_im_q <= im_q[TWIDDLE_DELAY-1] * twiddle_im;
-    re_im_q <= re_q[TWIDDLE_DELAY-1] * twiddle_im;
-    im_re_q <= im_q[TWIDDLE_DELAY-1] * twiddle_re;
+    re_re_q <= multiply(re_q[TWIDDLE_DELAY-1], twiddle_re);
+    im_im_q <= multiply(im_q[TWIDDLE_DELAY-1], twiddle_im);
+    re_im_q <= multiply(re_q[TWIDDLE_DELAY-1], twiddle_im);
+    im_re_q <= multiply(im_q[TWIDDLE_DELAY-1], twiddle_re);
   end
+
+  assign re_re = join_bytes(re_re_q);
+  assign im_im = join_bytes(im_im_q);
+  assign re_im = join_bytes(re_im_q);
+  assign im_re = join_bytes(im_re_q);
 
   // Sum, round and clip, with the conjugate twiddle in the inverse transform
   if (INVERSE) begin : g_conjugate
-    assign sum_re = SUM_W'(re_re_q) + SUM_W'(im_im_q) + ROUND;
-    assign sum_im = SUM_W'(im_re_q) - SUM_W'(re_im_q) + ROUND;
+    assign sum_re = SUM_W'(re_re) + SUM_W'(im_im) + ROUND;
+    assign sum_im = SUM_W'(im_re) - SUM_W'(re_im) + ROUND;
   end else begin : g_direct
-    assign sum_re = SUM_W'(re_re_q) - SUM_W'(im_im_q) + ROUND;
-    assign sum_im = SUM_W'(re_im_q) + SUM_W'(im_re_q) + ROUND;
+    assign sum_re = SUM_W'(re_re) - SUM_W'(im_im) + ROUND;
+    assign sum_im = SUM_W'(re_im) + SUM_W'(im_re) + ROUND;
   end
 
   assign shifted_re = sum_re >>> TWIDDLE_FRAC;

@@ -19,8 +19,7 @@ module spt_acq_fft_twiddle
   localparam int unsigned PART_W = SPAN_LOG + 2;
   localparam int unsigned FINE_W = 8;
   localparam int unsigned COARSE_W = EXP_W - FINE_W;
-  localparam int unsigned PRODUCT_W = 2 * TABLE_W;
-  localparam int unsigned PAIR_W = PRODUCT_W + 2;
+  localparam int unsigned PAIR_W = 2 * TABLE_W + 2;
 
   // Spans below 2^8 give exponents that are multiples of 256, so F is never needed
   localparam bit COARSE_ONLY = (SPAN_LOG + FINE_W <= 14);
@@ -79,16 +78,56 @@ module spt_acq_fft_twiddle
 
   end else begin : g_product
 
+    // Multiply C by Fre - 2^15 and by Fim, and add C 2^15 back as a shift. Over the table
+    // Fre is 32,758 to 32,768 and Fim is -801 to 0, so the low bits of an entry hold both
+    // exactly. C is split in bytes to keep each product short.
+    localparam int unsigned OFFSET_W = 5;
+    localparam int unsigned SINE_W = 11;
+    localparam int unsigned LOW_W = 8;
+    localparam int unsigned HIGH_W = TABLE_W - LOW_W;
+    localparam int unsigned OFFSET_PRODUCT_W = HIGH_W + OFFSET_W;
+    localparam int unsigned SINE_PRODUCT_W = HIGH_W + SINE_W;
+    localparam int unsigned SCALE_LOG = 15;
+
+    // Parts of C times one part of F
+    typedef struct packed {
+      logic signed [OFFSET_PRODUCT_W-1:0] high_offset;
+      logic signed [OFFSET_PRODUCT_W-1:0] low_offset;
+      logic signed [SINE_PRODUCT_W-1:0]   high_sine;
+      logic signed [SINE_PRODUCT_W-1:0]   low_sine;
+    } products_t;
+
+    function automatic products_t multiply(input logic [TABLE_W-1:0] coarse,
+                                           input logic signed [OFFSET_W-1:0] offset,
+                                           input logic signed [SINE_W-1:0] sine);
+      logic signed [HIGH_W-1:0] high;
+      logic signed [LOW_W:0] low;
+      products_t result;
+      high = coarse[TABLE_W-1:LOW_W];
+      low = {1'b0, coarse[LOW_W-1:0]};
+      result.high_offset = high * offset;
+      result.low_offset = low * offset;
+      result.high_sine = high * sine;
+      result.low_sine = low * sine;
+      return result;
+    endfunction
+
+    function automatic logic signed [PAIR_W-1:0] join_high(input logic signed [PAIR_W-1:0] high,
+                                                           input logic signed [PAIR_W-1:0] low);
+      return (high <<< LOW_W) + low;
+    endfunction
+
     logic [2*TABLE_W-1:0] coarse_q;
-    logic [2*TABLE_W-1:0] fine_q;
-    logic signed [TABLE_W-1:0] coarse_re;
-    logic signed [TABLE_W-1:0] coarse_im;
-    logic signed [TABLE_W-1:0] fine_re;
-    logic signed [TABLE_W-1:0] fine_im;
-    logic signed [PRODUCT_W-1:0] re_re_q;
-    logic signed [PRODUCT_W-1:0] im_im_q;
-    logic signed [PRODUCT_W-1:0] re_im_q;
-    logic signed [PRODUCT_W-1:0] im_re_q;
+    logic signed [OFFSET_W-1:0] fine_offset_q;
+    logic signed [SINE_W-1:0] fine_sine_q;
+    logic signed [TABLE_W-1:0] coarse_re_q;
+    logic signed [TABLE_W-1:0] coarse_im_q;
+    products_t re_parts_q;
+    products_t im_parts_q;
+    logic signed [PAIR_W-1:0] offset_re;
+    logic signed [PAIR_W-1:0] offset_im;
+    logic signed [PAIR_W-1:0] sine_re;
+    logic signed [PAIR_W-1:0] sine_im;
     logic signed [PAIR_W-1:0] pair_re;
     logic signed [PAIR_W-1:0] pair_im;
     logic signed [TWIDDLE_W-1:0] rounded_re;
@@ -99,25 +138,25 @@ module spt_acq_fft_twiddle
     // Look up C and F
     always_ff @(posedge clk) begin
       coarse_q <= COARSE_TABLE[coarse_index];
-      fine_q   <= FINE_TABLE[fine_index];
+      fine_offset_q <= FINE_TABLE[fine_index][TABLE_W+OFFSET_W-1:TABLE_W];
+      fine_sine_q <= FINE_TABLE[fine_index][SINE_W-1:0];
     end
-
-    assign coarse_re = coarse_q[2*TABLE_W-1:TABLE_W];
-    assign coarse_im = coarse_q[TABLE_W-1:0];
-    assign fine_re   = fine_q[2*TABLE_W-1:TABLE_W];
-    assign fine_im   = fine_q[TABLE_W-1:0];
 
     // Multiply the parts
     always_ff @(posedge clk) begin
-      re_re_q <= coarse_re * fine_re;
-      im_im_q <= coarse_im * fine_im;
-      re_im_q <= coarse_re * fine_im;
-      im_re_q <= coarse_im * fine_re;
+      coarse_re_q <= coarse_q[2*TABLE_W-1:TABLE_W];
+      coarse_im_q <= coarse_q[TABLE_W-1:0];
+      re_parts_q  <= multiply(coarse_q[2*TABLE_W-1:TABLE_W], fine_offset_q, fine_sine_q);
+      im_parts_q  <= multiply(coarse_q[TABLE_W-1:0], fine_offset_q, fine_sine_q);
     end
 
-    // Combine and round to 2^13 scale
-    assign pair_re = PAIR_W'(re_re_q) - PAIR_W'(im_im_q);
-    assign pair_im = PAIR_W'(re_im_q) + PAIR_W'(im_re_q);
+    // Combine with C 2^15 and round to 2^13 scale
+    assign offset_re = join_high(PAIR_W'(re_parts_q.high_offset), PAIR_W'(re_parts_q.low_offset));
+    assign offset_im = join_high(PAIR_W'(im_parts_q.high_offset), PAIR_W'(im_parts_q.low_offset));
+    assign sine_re = join_high(PAIR_W'(re_parts_q.high_sine), PAIR_W'(re_parts_q.low_sine));
+    assign sine_im = join_high(PAIR_W'(im_parts_q.high_sine), PAIR_W'(im_parts_q.low_sine));
+    assign pair_re = (PAIR_W'(coarse_re_q) <<< SCALE_LOG) + offset_re - sine_im;
+    assign pair_im = (PAIR_W'(coarse_im_q) <<< SCALE_LOG) + offset_im + sine_re;
     assign rounded_re = TWIDDLE_W'((pair_re + PAIR_W'(65536)) >>> 17);
     assign rounded_im = TWIDDLE_W'((pair_im + PAIR_W'(65536)) >>> 17);
 
