@@ -23,6 +23,8 @@ module spt_acq_code
   logic                        bank_q;
   logic [         PHASE_W-1:0] step_q;
   logic [             M_W-1:0] m_q;
+  logic [           SUB_W-1:0] sub_low_q;
+  logic [           SUB_W-1:0] sub_high_q;
   logic [           SUB_W-1:0] sub_step_q;
   logic [      CODE_LEN_W-1:0] chip_last_q;
   logic [CODE_WORD_ADDR_W-1:0] word_last_q;
@@ -101,8 +103,11 @@ module spt_acq_code
 
   // Track f * M modulo 2^33 by adding M times the step
   // M is even, so the wrap of f drops out and bit 32 gives the subcarrier sign.
+  // The product takes two stages, which end before the stream's first step.
   always_ff @(posedge clk) begin
-    sub_step_q <= SUB_W'(step_q) * SUB_W'(m_q);
+    sub_low_q  <= SUB_W'(step_q) * SUB_W'(m_q[1:0]);
+    sub_high_q <= SUB_W'(step_q) * SUB_W'(m_q[3:2]);
+    sub_step_q <= sub_low_q + (sub_high_q << 2);
   end
 
   // Sequence the start: word 0, then word 1, then the stream

@@ -64,7 +64,6 @@ module spt_acq_in
   logic signed [       LEVEL_W-1:0] level_i;
   logic signed [       LEVEL_W-1:0] level_q;
   logic        [       PHASE_W-1:0] phase_q;
-  logic        [       PHASE_W-1:0] phase_base;
   logic        [         PHASE_W:0] phase_sum;
   logic                             emit;
   logic signed [RESAMPLE_SUM_W-1:0] sum_i_q;
@@ -220,9 +219,10 @@ module spt_acq_in
   // Step the rate NCO and add the levels, restarting at the capture's first sample
   assign level_i = {s1_i_q, 1'b1};
   assign level_q = {s1_q_q, 1'b1};
-  assign phase_base = s1_first_q ? '0 : phase_q;
-  assign phase_sum = {1'b0, phase_base} + {1'b0, rate_q};
-  assign emit = s1_valid_q && phase_sum[PHASE_W];
+  // A restart starts the phase from 0, and RATE alone never carries, so the
+  // restart is applied after the add to keep it off the carry path.
+  assign phase_sum = {1'b0, phase_q} + {1'b0, rate_q};
+  assign emit = s1_valid_q && !s1_first_q && phase_sum[PHASE_W];
   assign total_i = (s1_first_q ? '0 : sum_i_q) + RESAMPLE_SUM_W'(level_i);
   assign total_q = (s1_first_q ? '0 : sum_q_q) + RESAMPLE_SUM_W'(level_q);
 
@@ -232,7 +232,7 @@ module spt_acq_in
       sum_i_q <= '0;
       sum_q_q <= '0;
     end else if (s1_valid_q) begin
-      phase_q <= phase_sum[PHASE_W-1:0];
+      phase_q <= s1_first_q ? rate_q : phase_sum[PHASE_W-1:0];
       sum_i_q <= emit ? '0 : total_i;
       sum_q_q <= emit ? '0 : total_q;
     end
