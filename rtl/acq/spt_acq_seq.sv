@@ -167,7 +167,8 @@ module spt_acq_seq
       if (state_q == STATE_CANCEL) begin
         res.cause <= CAUSE_CANCELLED;
       end else if (end_job) begin
-        res.cause <= parity_q ? CAUSE_PARITY : (abort_q ? CAUSE_ABORTED : CAUSE_DONE);
+        // An abort that finds no frame in flight ends the job in its own cycle
+        res.cause <= parity_q ? CAUSE_PARITY : ((abort_q || job.abort) ? CAUSE_ABORTED : CAUSE_DONE);
       end
     end
   end

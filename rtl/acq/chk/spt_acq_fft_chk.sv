@@ -77,7 +77,9 @@ module spt_acq_fft_chk
 
   // Check that the length holds while a frame is inside
   a_length_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) inside_q != '0 |-> $stable(log_l));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) inside_q != '0 |-> $stable(
+      log_l
+  ));
   // Check that the frame information has a place, two frames between last beats at most
   a_two_frames_held :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) held_q != 2'd3);
