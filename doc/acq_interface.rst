@@ -254,7 +254,10 @@ Peak search
 Code phase of a cell
    Cell ``c`` means that the replica's chip 0 starts at snapshot sample ``c`` of
    block 0, which is input sample ``CAP_START`` plus the input samples of
-   resampler outputs 0 to ``c - 1``. Its Doppler is ``w_b fs / 2^32``.
+   resampler outputs 0 to ``c - 1``. Its Doppler is ``w_b fs / 2^32``. The
+   replica takes the code at the start of each sample, while a snapshot sample
+   sums the input over its span, so a signal whose chip 0 arrives at input time
+   ``t`` (after ``CAP_START``) peaks at the cell nearest to ``t fs - 1/2``.
 
 FFT arithmetic
 --------------
