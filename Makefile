@@ -177,3 +177,9 @@ synth-acq: RTL_F := $(ACQ_RTL_F)
 synth-acq: SYN_SDC := $(ACQ_SDC)
 synth-acq: check-files-acq
 	$(SYNTH) --out $(SYN_DIR)/acq
+
+# Detection and false-detection rates of the full 4,092-chip search, in the
+# NumPy model (CI runs a smaller count of trials as the test acq_detect)
+.PHONY: acq-detect
+acq-detect:
+	$(PYTHON) dv/acq/py/acq_detect.py --seed 1 --noise-trials 300 --signal-trials 200 --jobs $(NPROC)

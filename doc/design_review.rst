@@ -129,3 +129,45 @@ yet.
      - low
      - The offset takes the noise-bandwidth factor of the front end alone as well.
      - ``top_cn0_boc_filtered``, ``top_cn0_bpsk_filtered``.
+
+Acquisition engine
+------------------
+
+The plan of the acquisition engine was reviewed in the same way before design
+work, by a reviewer who had only the requirements and the plan. Each row gives
+the fix that went into the plan or the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A-1
+     - Sideband mode, 81 bins, K = 4. With the passes outermost, pass 0 ran every bin before pass 1 came back to bin 0, but the accumulator holds one bin, so each bin's record held one sideband, or the other sideband added onto another bin's cells.
+     - high
+     - The sideband mode is removed (A-3). The loops run bins outermost and blocks inside, and a bin's record is made on its last block.
+     - ``acq_search_padded``, ``acq_k_limit`` and ``acq_random`` (K above 1 over several bins, every record against the model).
+   * - A-2
+     - A 4,092-chip signal at 38 dB-Hz with a data sign on every period. A block of one code period from an arbitrary start holds an epoch at the same fraction x of every block, and a sign change there scales the true cell by abs(1 - 2x), so detection fell to 66 to 72% against the 90% target.
+     - high
+     - A zero-padded mode: the FFT is 2N points, a block reads two periods, the replica is one period and N zeros, and lags 0 to N - 1 are kept.
+     - ``acq_detect`` (a random data sign on every period), and the top-level searches with sign changes in both modes (``acq_search_plain``, ``acq_search_padded``).
+   * - A-3
+     - Sideband mode at 2.048 Msps for sine-BOC(1,1). Resampling comes before the shift by the subcarrier frequency, so the lower lobe folds to 2 kHz from the upper lobe, and no window can part them.
+     - medium
+     - The sideband mode is dropped. The full replica is used, you sample at four samples a chip or more, and each record carries the best cell's two neighbours.
+     - None, because the mode does not exist.
+   * - A-4
+     - A job of 64 bin-blocks delivers 64 blocks in about 67 block times, 95.5%, against a 97% target stated from 64 bin-blocks.
+     - medium
+     - The throughput target is stated over a job of 100 or more bin-blocks.
+     - ``acq_throughput`` (cycle count over a job of at least 100 bin-blocks).
+   * - A-5
+     - The memory budget of 57 macros needed 96% bit fill. Counted in whole macros at the real row packing, the RAMs needed 80 to 86 macros before the zero-padded mode doubled the FFTs.
+     - medium
+     - The specification counts every RAM in whole macros (143 at the default size), and synthesis reports the count.
+     - ``make synth-acq`` (macro count in its summary).

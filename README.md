@@ -1,9 +1,18 @@
 # Sampit-BB
 
-Sampit-BB is a 64-channel GNSS tracking baseband in SystemVerilog. It takes one
-complex 4-bit sample stream at 38.4 Msps and tracks BPSK-R and sine-BOC
-signals with code and carrier loops closed in hardware, on one 384 MHz clock.
-Eight correlator engines each own eight channels and correlate every 512-sample
+Sampit-BB is a family of GNSS baseband blocks in SystemVerilog, each usable
+alone, on one 384 MHz clock and one 4-bit I/Q sample stream at 38.4 Msps. The
+tracking baseband (`spt_top`) tracks 64 channels of BPSK-R and sine-BOC
+signals with code and carrier loops closed in hardware. The acquisition engine
+(`spt_acq_top`) searches long BOC codes by FFT correlation and hands the host
+the code phases and Dopplers that start the tracking channels. The tools, their
+versions and the step each one runs are listed in [tools/README.rst](tools/README.rst).
+
+## Tracking baseband
+
+The tracking baseband takes one complex 4-bit sample stream at 38.4 Msps and
+tracks BPSK-R and sine-BOC signals with code and carrier loops closed in
+hardware, on one 384 MHz clock. Eight correlator engines each own eight channels and correlate every 512-sample
 block once for each running channel. One loop processor closes the loops for
 all of them and writes NCO updates back. Sine-BOC channels use the unambiguous
 pseudo-correlation-function (PCF) discriminator with a kappa ramp, and a lock
@@ -22,7 +31,7 @@ AXI4-Stream, and the host programs the block over AXI4-Lite. This is release
                                           AXI4-Stream <-- spt_meas <-------------+
 ```
 
-## Features
+### Features
 
 - Up to 64 channels in eight engines (`NUM_ENGINES` 1 to 8), seven 28-bit
   saturating complex correlators a channel (gated E1, E2, L1, L2, and P, VE,
@@ -56,12 +65,60 @@ AXI4-Stream, and the host programs the block over AXI4-Lite. This is release
 The specification is [doc/interface.rst](doc/interface.rst), and the review
 table is [doc/design_review.rst](doc/design_review.rst).
 
+## Acquisition engine
+
+The acquisition engine captures a snapshot of the sample stream, resampled by
+an integrate-and-dump NCO so that N = 2^n samples span one code period, and
+searches one satellite at a time over every code phase of that period and a
+grid of Doppler bins. Each block of the snapshot is wiped of the bin's Doppler,
+transformed by a streaming FFT, multiplied by the conjugate spectrum of the
+code replica and transformed back, and the powers of K blocks are summed with
+a code-Doppler offset. One record leaves for every bin and a summary for every
+job. This is release 1.0 of the engine, and its VERSION register reads
+0x0001_0000.
+
+```
+ sample in --> spt_acq_in --> snapshot RAM
+                                   |
+ AXI4-Lite --> spt_acq_reg --> job queue --> spt_acq_seq --> Doppler wipe-off --> forward FFT --+
+     irq <---- spt_acq_reg                        |                              (spt_acq_fft)  |
+                                                  +--> spt_acq_code --> code replica --^        |
+                                                                                                v
+                                                            code spectrum RAM --> spt_acq_mul
+                                                                                                |
+ AXI4-Stream <-- spt_acq_res <-- spt_acq_acc (power, sums, peaks) <-- inverse FFT (spt_acq_fft) <--+
+```
+
+### Features
+
+- Snapshot of up to `SNAP_SAMPLES` complex samples (131,072 by default) at
+  38.4 MHz x RATE / 2^32, with rounding and saturating requantization to
+  4 bits, a saturation count, input power windows and captures at a given
+  sample count of the block's own 64-bit counter.
+- Two code banks of 10,230 chips with parity, BPSK-R and sine-BOC with
+  M = 2m/n even from 2 to 12, loaded by the host while the other bank is read.
+- Plain circular correlation (L = N) and a zero-padded mode (L = 2N) that keeps
+  a whole code period under every lag, so data and secondary-code sign changes
+  cost nothing. N from 1,024 to `N_MAX` (32,768 by default).
+- Streaming radix-2^2 single-path delay-feedback FFTs of 1,024 to 65,536
+  points, one point a cycle, 16-bit data with a programmable shift at every
+  stage and saturation counts, twiddles from two 256-entry tables.
+- Non-coherent sums of K blocks at a code-Doppler offset of round(k d_b)
+  cells, and a one-pass peak search per bin: the maximum with its two
+  neighbours, the largest cell at least EXCL cells away, the mean and a
+  detection test.
+- A job queue of two with refusals, ABORT at a block boundary, a record FIFO
+  whose credits pause the search between bins when the stream is held, and a
+  C register header (`include/spt_acq_regs.h`).
+
+The specification is [doc/acq_interface.rst](doc/acq_interface.rst).
+
 ## Running
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and the build with both options removed |
-| `make elab` | The synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on the tracking baseband's default build, its build with both options removed, and the acquisition engine |
+| `make elab` | The synthesis tool's lint of the same three builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | Every test in `dv/tests/tests.list` on the simulator, in parallel |
 | `make seeds N=10` | Every test with random stimulus again at `N` seeds derived from its listed one |
 | `make mutants` | Deliberate one-line RTL faults, each run on a copy against its test (`dv/mutants`) |
@@ -70,16 +127,19 @@ table is [doc/design_review.rst](doc/design_review.rst).
 | `make pnr` | Synthesis, then place and route of the engine, the loop processor with the monitor, and the registers with the measurement unit, each at both corners (`syn/README.rst`) |
 | `make equiv-units`, `make equiv-routed` | Equivalence of the synthesized units and of the routed units with the RTL |
 | `make gate-test`, `make gate-reset` | The one-engine netlist in a top-level tracking test, and leaving reset from unknown values |
+| `make synth-acq` | Synthesis of the full-size acquisition engine at the slow corner |
+| `make acq-detect` | Detection and false-detection rates of the 4,092-chip search at full size in the NumPy model (`dv/acq/py`), outside CI |
 
 CI runs `.ci/run`, which installs its packages and calls `make lint`,
-`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`. The tools, their
-versions and the step each one runs are listed in
-[tools/README.rst](tools/README.rst).
+`make elab`, `make test`, `make coverage`, `make formal` and `make mutants`
+for both blocks. Coverage and the proofs cover the tracking baseband only.
 
 ## Measured results
 
 Each figure was measured by the make target named in its row, on the default
 build unless the test sets other parameters. Tests run with their listed seeds.
+
+### Tracking baseband
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -115,9 +175,50 @@ Synthesis, layout and the netlist checks ran on the RTL after the last
 monitor change. Only bound checkers, which synthesis does not read, changed
 after it.
 
+### Acquisition engine
+
+Tests run at their listed seeds, most at N_MAX = 1,024 and SNAP_SAMPLES =
+8,192 to keep the memories small, and `acq_full_size` and `acq_full_4092` at
+full and 16,384-cell size.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Records and summaries against the reference model | bit for bit | bit for bit in every top-level test, the cycle count against its bound | `make test` (`acq_*`) |
+| Found cell and bin against the synthesized signal | within one cell and one bin | on the truth in every test that knows it | `make test` (`acq_search_*`, `acq_full_4092` and others) |
+| Forward FFT points over the job's cycles, 100 bin-blocks, L = 1,024 | at least 97% | 97.9% (103,424 of 105,595 cycles) | `make test` (`acq_throughput`) |
+| Search of a 4,092-chip code, zero-padded, N = 16,384, K = 4, 81 bins | 10.7 M cycles plus the job's overhead | 10,715,309 cycles (27.9 ms), 99.4% of them with a forward FFT point | `make test` (`acq_full_4092`) |
+| Search of a 10,230-chip code, zero-padded, N = 32,768, K = 3, 201 bins | from the measured throughput | about 39.7 M cycles (103 ms): 604 frames of 65,536 points and the 2 L drain measured on the 4,092-chip search | computed from `acq_full_4092` |
+| Implementation loss, peak-to-mean of the true cell against double precision, 20 snapshots at 35 to 45 dB-Hz | within 0.5 dB | -0.001 dB mean, +0.020 dB worst | `make test` (`acq_loss`) |
+| Detection of a 4,092-chip sine-BOC(1,1) signal with a data sign on every period, zero-padded, K = 4, 81 bins, 4 MHz front end, 38 dB-Hz | at least 90% within one cell and one bin, at a threshold with at most 1% false detections on noise | 100% (200 of 200) at THR 6.625, which gave 1.00% false detections in 300 searches of noise; the loss measured first (+0.02 dB) is taken off the C/N0 | `make acq-detect` |
+| FFT against its model and NumPy's FFT, every length from 1,024 to 65,536, both forms | bit for bit, and within the rounding bound | bit for bit in every test of the FFT's own testbench; within the bound for every length and form | `make test` (`acq_fft_*`) |
+| Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +26.6 ps, +147 ps by the layout estimate | `make synth-acq` |
+| Size, full build | | 203,117 cells (52,083 registers), 143 macros, 463,722 um^2 | `make synth-acq` |
+
 ## Known issues
 
 Each line gives the issue and its reason.
+
+### Acquisition engine
+
+- Line and branch coverage, the proofs and the layout of the acquisition
+  engine have not been run. Its reference model builds under Verilator only
+  with `-Wno-IMPURE`, because the FFT model's functions read a static table
+  from class methods, so the coverage build needs that waiver or a change of
+  the model first.
+- The full 4,092-chip search (`acq_full_4092`) checks every record against the
+  reference model only for the five bins around the truth, to keep its run
+  near a minute and a half. The other bins are checked for the found cell and
+  against the summary.
+- The detection figure comes from the double-precision NumPy model with the
+  measured implementation loss taken off the C/N0. The RTL is held to the
+  bit-exact model on the searches of the top-level tests, not on the 500
+  searches of the detection run.
+- Three register cases are not tested: the upper half of the sample counter
+  above 2^32 samples (COUNT_HI is only seen as 0), a job-register write
+  followed by START in the next cycle, and a write of 1 to an IRQ_STATUS bit in
+  the cycle in which the bit is set again.
+
+### Tracking baseband
 
 - The S-curve of sine-BOC(2,1) and sine-BOC(6,1) through a 4 MHz double-sided
   filter has five to seven stable zero crossings over +/-1 chip, against the
