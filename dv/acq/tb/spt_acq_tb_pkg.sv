@@ -33,7 +33,7 @@ package spt_acq_tb_pkg;
         return capture;
       end
       "search_plain", "search_padded", "search_boc", "k_limit", "doppler_bins", "peak_edges", "drift",
-      "saturation", "full_size": begin
+      "saturation", "cell_saturation", "no_detect", "full_size": begin
         search = new(env, name);
         return search;
       end

@@ -27,6 +27,16 @@ class acq_test_search extends acq_test;
     run_job(c, check_truth ? cell_truth : -1, truth_bin);
   endtask
 
+  // Bins of the last job whose first record beat has a bit set in the model
+  function int model_bins_with(acq_job_cfg c, int bit_index);
+    logic [63:0] want[$];
+    int count;
+    env.model.job_beats(c.to_job(), env.sb.snap_start, c.bin_count, CAUSE_DONE, want);
+    count = 0;
+    for (int b = 0; b < int'(c.bin_count); b++) count += int'(want[RECORD_BEATS * b][bit_index]);
+    return count;
+  endfunction
+
   task run();
     acq_job_cfg c;
     int n;
@@ -162,6 +172,37 @@ class acq_test_search extends acq_test;
           check(sums[47:32] != 0 && sums[15:0] != 0, "a saturating job counted no FFT saturation");
           if (k == 0) check(sums[63:48] != 0 && sums[31:16] != 0, "no code FFT or multiply saturation without scaling");
         end
+      end
+      "cell_saturation": begin
+        // No scaling and no power shift, so four blocks fill the cells past their limit
+        c = new_cfg(1023, 0, 10, 1'b0, 4, 2);
+        c.scale_code = 0;
+        c.scale_data = 0;
+        c.scale_inv = 0;
+        c.mul_shift = 0;
+        c.pwr_shift = 0;
+        scene_job(c, 100, 0.0, 500.0, 60.0, 0, 0, 1000.0, 1'b0);
+        check(model_bins_with(c, 49) != 0, "the model gives no bin with CELL_SATURATED, the scene does not test it");
+        note($sformatf("%0d of %0d bins with CELL_SATURATED in the model", model_bins_with(c, 49), c.bin_count));
+      end
+      "no_detect": begin
+        // A threshold of 255.99 times the mean leaves DETECT low on the status and the pin
+        env.wr(REG_IRQ_ENABLE, 32'(1) << IRQ_DETECT);
+        c = new_cfg(511, 0, 10, 1'b0, 2, 3);
+        c.thr = 16'hFFFF;
+        scene_job(c, $urandom_range(0, 40), 0.0, 1000.0, 50.0, 0, 1, 1000.0, 1'b0);
+        check(model_bins_with(c, 48) == 0, "the model detects a bin above the highest threshold");
+        check(env.vif.irq === 1'b0, "irq high after a job that detected nothing, with DETECT enabled");
+
+        // The same scene at the usual threshold raises DETECT
+        c.thr = 16'h0600;
+        c.tag = 16'(tag_next++);
+        run_job(c, -1, 1);
+        check(model_bins_with(c, 48) != 0, "the model detects no bin at the usual threshold");
+        env.wait_cycles(4);
+        check(env.vif.irq === 1'b1, "irq low after a job that detected a bin, with DETECT enabled");
+        env.clear_irq();
+        env.wr(REG_IRQ_ENABLE, 0);
       end
       "full_size": begin
         // Longest period of the default build, plain mode, against the model
