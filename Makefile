@@ -126,12 +126,17 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
 
 # Mutants: deliberate one-line faults, each applied to a copy of rtl/ and run
-# against its test (dv/mutants/README.rst). MUTANT_UNITS names the units whose
-# own tests pass.
+# against its test (dv/mutants/README.rst). MUTANT_BLOCK picks the table (track
+# or acq), and MUTANT_UNITS names the units whose own tests pass.
+MUTANT_BLOCK ?= track
+ifeq ($(MUTANT_BLOCK),acq)
+MUTANT_UNITS ?= in code seq fft mul acc res reg top
+else
 MUTANT_UNITS ?= smp sch rep cor engine meas reg top lp mon
+endif
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim '$(SIM)' --units '$(MUTANT_UNITS)' $(MUTANT_ARGS)
+	$(PYTHON) dv/mutants/run.py --block '$(MUTANT_BLOCK)' --sim '$(SIM)' --units '$(MUTANT_UNITS)' $(MUTANT_ARGS)
 
 # Line and branch coverage of the RTL, and the proofs
 .PHONY: coverage formal

@@ -8,11 +8,12 @@ import subprocess
 import sys
 from pathlib import Path
 
-from run import find_line, squeeze
+from run import BLOCKS, find_line, squeeze
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 SEED = "sampit-bb mutants 1"
+BLOCK = "track"
 PER_CLASS = 15
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "status"]
 HEADER = [
@@ -20,6 +21,13 @@ HEADER = [
     "# (build/mutants/<id>/rtl) by dv/mutants/run.py, never to rtl/ itself.",
     "# Rows are only ever added by dv/mutants/draw.py; a row leaves only when it does",
     "# not build or its line is gone, and is then listed below as left.",
+]
+ACQ_HEADER = [
+    "# Mutants of the acquisition engine: deliberate test bugs. Each row is applied only",
+    "# to a copy of the RTL (build/acq_mutants/<id>/rtl) by dv/mutants/run.py --block acq,",
+    "# never to rtl/ itself. Rows are only ever added by dv/mutants/draw.py --block acq;",
+    "# a row leaves only when it does not build or its line is gone, and is then listed",
+    "# below as left.",
 ]
 
 # Units in draw order, with the files of each
@@ -56,6 +64,48 @@ TESTS = {
     "meas": [(r"tready|tvalid|outq|loss|drop", "top_record_loss"), (r"", "top_dump_edges")],
     "reg": [(r"", "top_regs")],
     "top": [(r"", "top_regs")],
+}
+
+# Acquisition engine units in draw order
+ACQ_UNITS = [
+    ("in", r"spt_acq_in(_\w+)?\.sv"),
+    ("code", r"spt_acq_code\.sv"),
+    ("seq", r"spt_acq_seq(_\w+)?\.sv"),
+    ("fft", r"spt_acq_(fft(_\w+)?|delay)\.sv"),
+    ("mul", r"spt_acq_mul\.sv"),
+    ("acc", r"spt_acq_acc(_\w+)?\.sv"),
+    ("res", r"spt_acq_res\.sv"),
+    ("reg", r"spt_acq_reg(_\w+)?\.sv"),
+    ("top", r"spt_acq_top\.sv"),
+]
+
+# Acquisition tests by keyword. Register reads and writes go to the register test, and the FFT
+# runs on its own bench in the form that uses the line.
+ACQ_KEYWORDS = [(r"sat\b|sat_|_sat|saturat", "acq_saturation"),
+                (r"parity|poison|_err\b|err_", "acq_parity"),
+                (r"abort|cancel", "acq_abort"),
+                (r"captur|\brate|_rate|pwr|power", "acq_capture"),
+                (r"credit|stream|tready", "acq_backpressure"),
+                (r"queue|refuse", "acq_queue"),
+                (r"drift|offset", "acq_drift"),
+                (r"excl|peak|second", "acq_peak_edges")]
+ACQ_TESTS = {
+    "in": ACQ_KEYWORDS + [(r"", "acq_random")],
+    "code": ACQ_KEYWORDS + [(r"", "acq_search_padded")],
+    "seq": ACQ_KEYWORDS + [(r"", "acq_search_padded")],
+    "fft": [(r"sat\b|sat_|_sat|saturat", "acq_fft_saturation_{form}"), (r"", "acq_fft_random_{form}")],
+    "mul": ACQ_KEYWORDS + [(r"", "acq_random")],
+    "acc": ACQ_KEYWORDS + [(r"", "acq_random")],
+    "res": ACQ_KEYWORDS + [(r"", "acq_random")],
+    "reg": [(r"rdata|wdata|rresp|bresp", "acq_regs")] + ACQ_KEYWORDS + [(r"", "acq_regs")],
+    "top": ACQ_KEYWORDS + [(r"", "acq_random")],
+}
+
+# Candidate files, units, tests and table of each block
+BLOCK_DRAW = {
+    "track": dict(folder="rtl", glob="spt_*.sv", units=UNITS, tests=TESTS, header=HEADER, key="lines"),
+    "acq": dict(folder="rtl/acq", glob="spt_acq_*.sv", units=ACQ_UNITS, tests=ACQ_TESTS, header=ACQ_HEADER,
+                key="acq lines"),
 }
 
 # Control: a condition, a reset branch, a boolean value, a target named by one of these
@@ -200,7 +250,7 @@ def mutate(code, op):
 def candidates():
     """Statement lines of the units: (file, line number, unit, class, text)."""
     out = []
-    for path in sorted((ROOT / "rtl").glob("spt_*.sv")):
+    for path in sorted((ROOT / BLOCK_DRAW[BLOCK]["folder"]).glob(BLOCK_DRAW[BLOCK]["glob"])):
         unit = next((u for u, pattern in UNITS if re.fullmatch(pattern, path.name)), None)
         if unit is None or re.search(r"_(pkg|if)\.sv$", path.name):
             continue
@@ -249,8 +299,26 @@ def shuffled(items, key):
     return done.stdout.splitlines()
 
 
-def pick_test(unit, file, text):
-    return next(test for pattern, test in TESTS[unit] if re.search(pattern, f"{file} {text}"))
+def inverse_lines(path):
+    """Numbers of the lines inside an if (INVERSE) branch, which only the inverse form uses."""
+    found, depth, start = set(), 0, None
+    for num, raw in enumerate(path.read_text().splitlines(), 1):
+        code = raw.split("//")[0].strip()
+        depth -= len(re.findall(r"\bend\b", code))
+        if start is not None and depth <= start:
+            start = None
+        if start is not None:
+            found.add(num)
+        if re.match(r"(end\s+)?(else\s+)?if\s*\(\s*INVERSE\s*\)", code) and re.search(r"\bbegin\b", code):
+            start = depth
+        depth += len(re.findall(r"\bbegin\b", code))
+    return found
+
+
+def pick_test(unit, file, text, num=0):
+    test = next(test for pattern, test in TESTS[unit] if re.search(pattern, f"{file} {text}"))
+    form = "inv" if num in inverse_lines(ROOT / file) else "fwd"
+    return test.format(form=form)
 
 
 def changed_lines(since):
@@ -274,7 +342,15 @@ def main():
     ap.add_argument("--add", type=int, default=0,
                     help="rows to draw beyond the table's share, half in control logic")
     ap.add_argument("--since", help="with --add, draw only from lines of rtl/ changed since this commit")
+    ap.add_argument("--block", choices=sorted(BLOCK_DRAW), default="track",
+                    help="track: tracking baseband, mutants.tsv; acq: acquisition engine, acq_mutants.tsv")
     opt = ap.parse_args()
+    global BLOCK, TABLE, UNITS, TESTS
+    BLOCK = opt.block
+    TABLE = TABLE.parent / BLOCKS[BLOCK]["table"]
+    UNITS, TESTS = BLOCK_DRAW[BLOCK]["units"], BLOCK_DRAW[BLOCK]["tests"]
+    prefix = BLOCKS[BLOCK]["prefix"]
+    print(f"draw: block {BLOCK}, table {TABLE.relative_to(ROOT)}")
 
     # Read the rows already drawn
     rows = []
@@ -286,7 +362,7 @@ def main():
     next_id = 1 + max([int(r["id"][1:]) for r in rows] + [int(line.split()[2][1:]) for line in left], default=0)
 
     # Drop the rows whose line is gone, or that did not build in the last run
-    results = ROOT / os.environ.get("MUTANT_BUILD", "build/mutants") / "results.tsv"
+    results = ROOT / os.environ.get("MUTANT_BUILD", BLOCKS[BLOCK]["build"]) / "results.tsv"
     failed = {line.split("\t")[0] for line in results.read_text().splitlines()
               if line.endswith("\tbuild error")} if results.exists() else set()
     kept = []
@@ -310,7 +386,7 @@ def main():
     # Shuffle every candidate once with the fixed seed
     found = candidates()
     by_key = {f"{f}:{n}": (f, n, u, c, t) for f, n, u, c, t in found}
-    order = shuffled(sorted(by_key), "lines")
+    order = shuffled(sorted(by_key), BLOCK_DRAW[BLOCK]["key"])
     print(f"draw: {len(found)} candidate lines, shuffled by shuf with the fixed seed '{SEED}'"
           f" (the same RTL gives the same draw)")
 
@@ -328,7 +404,7 @@ def main():
             queues = {u: [by_key[k] for k in order if by_key[k][2] == u and by_key[k][3] == cls
                           and (changed is None or by_key[k][:2] in changed)]
                       for u, _ in UNITS}
-            draw_class(cls, shares[cls], have, queues, used, olds, added, next_id)
+            draw_class(cls, shares[cls], have, queues, used, olds, added, next_id, prefix)
             next_id = 1 + max([int(r["id"][1:]) for r in rows + added]
                               + [int(line.split()[2][1:]) for line in left], default=0)
     if sum(r["class"] == "control" for r in rows + added) < PER_CLASS or \
@@ -340,12 +416,13 @@ def main():
         print("\t".join(row[c] for c in COLUMNS))
     if opt.dry_run:
         return
-    lines = HEADER + left + ["\t".join(COLUMNS)] + ["\t".join(r[c] for c in COLUMNS) for r in rows + added]
+    lines = (BLOCK_DRAW[BLOCK]["header"] + left + ["\t".join(COLUMNS)]
+             + ["\t".join(r[c] for c in COLUMNS) for r in rows + added])
     TABLE.write_text("\n".join(lines) + "\n")
     print(f"draw: {len(added)} row(s) added to {TABLE.relative_to(ROOT)}, {len(rows) + len(added)} in all")
 
 
-def draw_class(cls, share, have, queues, used, olds, added, next_id):
+def draw_class(cls, share, have, queues, used, olds, added, next_id, prefix):
     """Take lines of one class, one a unit in turn, until the class has its share."""
     while have < share and any(queues.values()):
         for unit, _ in UNITS:
@@ -359,9 +436,9 @@ def draw_class(cls, share, have, queues, used, olds, added, next_id):
                         break
                 else:
                     continue
-                added.append(dict(id=f"m{next_id:03d}", file=file, line=str(num), unit=unit,
+                added.append(dict(id=f"{prefix}{next_id:03d}", file=file, line=str(num), unit=unit,
                                   **{"class": cls}, operator=op, old=text, new=new,
-                                  test=pick_test(unit, file, text), status=""))
+                                  test=pick_test(unit, file, text, num), status=""))
                 used.add((file, num))
                 olds.add((file, squeeze(text)))
                 next_id += 1

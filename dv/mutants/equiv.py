@@ -11,7 +11,7 @@ import run
 
 def main():
     ap = argparse.ArgumentParser(description=__doc__)
-    ap.add_argument("id", help="row of dv/mutants/mutants.tsv")
+    ap.add_argument("id", help="row of dv/mutants/mutants.tsv or acq_mutants.tsv")
     ap.add_argument("sources", nargs="+", help="packages, models and any view module the top needs")
     ap.add_argument("--top", required=True, help="top module compared, the mutated module or a view of it")
     ap.add_argument("--box", action="append", default=[],
@@ -21,7 +21,7 @@ def main():
     opt = ap.parse_args()
 
     # Apply the row to a copy
-    row = next((r for r in run.read_tsv(run.HERE / "mutants.tsv", run.COLUMNS) if r["id"] == opt.id), None)
+    row = run.find_row(opt.id)
     if row is None:
         sys.exit(f"equiv: no row {opt.id}")
     work = run.BUILD / opt.id / "equiv"

@@ -26,7 +26,7 @@ prep -top {top}
 
 def main():
     ap = argparse.ArgumentParser(description=__doc__)
-    ap.add_argument("id", help="row of dv/mutants/mutants.tsv")
+    ap.add_argument("id", help="row of dv/mutants/mutants.tsv or acq_mutants.tsv")
     ap.add_argument("miter", help="miter module file; it instantiates MODULE and MODULE_mutant")
     ap.add_argument("sources", nargs="+", help="packages and interfaces the module needs")
     ap.add_argument("--depth", type=int, default=4, help="induction depth (default 4)")
@@ -39,7 +39,7 @@ def main():
     opt = ap.parse_args()
 
     # Apply the row to a copy and rename the mutated module
-    row = next((r for r in run.read_tsv(run.HERE / "mutants.tsv", run.COLUMNS) if r["id"] == opt.id), None)
+    row = run.find_row(opt.id)
     if row is None:
         sys.exit(f"prove: no row {opt.id}")
     work = run.BUILD / opt.id / "proof"

@@ -16,7 +16,12 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
-BUILD = Path(os.environ.get("MUTANT_BUILD", "build/mutants"))
+# Tables of the two blocks: the tracking baseband and the acquisition engine
+BLOCKS = {
+    "track": dict(table="mutants.tsv", prefix="m", build="build/mutants"),
+    "acq": dict(table="acq_mutants.tsv", prefix="a", build="build/acq_mutants"),
+}
+BUILD = Path(os.environ.get("MUTANT_BUILD", BLOCKS["track"]["build"]))
 PROBE = """// Mutant run probe
 module spt_mutant_probe;
   initial $display("mutant probe: simulation started");
@@ -32,6 +37,21 @@ def read_tsv(path, columns):
         return []
     lines = [line for line in path.read_text().splitlines() if line.strip() and not line.startswith("#")]
     return [dict(zip(columns, line.split("\t"))) for line in lines if not line.startswith(columns[0] + "\t")]
+
+
+def block_of(mutant_id):
+    """Block whose table holds an id (m001 tracking, a001 acquisition), or None."""
+    return next((name for name, block in BLOCKS.items() if mutant_id.startswith(block["prefix"])), None)
+
+
+def find_row(mutant_id):
+    """Row of an id from its block's table, or None; the work folder follows the block."""
+    global BUILD
+    block = BLOCKS.get(block_of(mutant_id))
+    if block is None:
+        return None
+    BUILD = Path(os.environ.get("MUTANT_BUILD", block["build"]))
+    return next((r for r in read_tsv(HERE / block["table"], COLUMNS) if r["id"] == mutant_id), None)
 
 
 def copy_list(src, work, done):
@@ -91,7 +111,31 @@ def prepare(row, test, work):
     (ROOT / probe).write_text(PROBE.format(top=top))
     top_list = ROOT / copy_list(flist, work, set())
     top_list.write_text(top_list.read_text() + f"{probe.as_posix()}\n")
+
+    # Check that the test compiles the copy, and the mutated file among it
+    sources = listed_sources(top_list)
+    original = sorted(s for s in sources if s.is_relative_to(ROOT / "rtl"))
+    if original:
+        raise SystemExit(f"mutants: {name_of(row)}: list {flist} still names {original[0].relative_to(ROOT)}")
+    if row and ROOT / work / row["file"] not in sources:
+        raise SystemExit(f"mutants: {row['id']}: test {row['test']} does not compile {row['file']}")
     return note, [top_list.relative_to(ROOT).as_posix(), top, seed] + extra
+
+
+def name_of(row):
+    return row["id"] if row else "clean copy"
+
+
+def listed_sources(flist):
+    """Absolute source paths of a file list and its nested lists."""
+    found = []
+    for line in (ROOT / flist).read_text().splitlines():
+        words = line.split("//", 1)[0].split()
+        if len(words) > 1 and words[0] == "-f":
+            found += listed_sources(words[1])
+        elif words and not words[0].startswith(("+", "-")):
+            found.append(ROOT / words[0])
+    return found
 
 
 def classify(name, row, test, sim, timeout):
@@ -119,23 +163,27 @@ def classify(name, row, test, sim, timeout):
 def main():
     ap = argparse.ArgumentParser(description=__doc__)
     ap.add_argument("ids", nargs="*", help="run only these rows")
+    ap.add_argument("--block", choices=sorted(BLOCKS), default="track",
+                    help="table to run: track (mutants.tsv) or acq (acq_mutants.tsv)")
     ap.add_argument("--units", default="", help="run only the rows of these units (space separated)")
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     ap.add_argument("--timeout", type=float, default=900, help="seconds a run (default 900)")
     ap.add_argument("--sim", default="tools/sim", help="simulation command, as for dv/run_tests.py")
-    ap.add_argument("--build", type=Path, help="work folder (default build/mutants, or MUTANT_BUILD)")
+    ap.add_argument("--build", type=Path,
+                    help="work folder (default build/mutants or build/acq_mutants by block, or MUTANT_BUILD)")
     opt = ap.parse_args()
-    if opt.build:
-        global BUILD
-        BUILD = opt.build
-        os.environ["MUTANT_BUILD"] = str(BUILD)
+    global BUILD
+    block = BLOCKS[opt.block]
+    BUILD = opt.build or Path(os.environ.get("MUTANT_BUILD", block["build"]))
+    os.environ["MUTANT_BUILD"] = str(BUILD)
 
     # Read the tables and select the rows
-    rows = read_tsv(HERE / "mutants.tsv", COLUMNS)
-    waived = {r["id"]: r["reason"] for r in read_tsv(HERE / "waivers.tsv", ["id", "reason"])}
+    rows = read_tsv(HERE / block["table"], COLUMNS)
+    waived = {r["id"]: r["reason"] for r in read_tsv(HERE / "waivers.tsv", ["id", "reason"])
+              if block_of(r["id"]) == opt.block}
     proofs = {r["id"]: r["command"] for r in read_tsv(HERE / "equivalent.tsv", ["id", "command"])}
     if len(waived) > 2:
-        sys.exit("mutants: more than two waivers in dv/mutants/waivers.tsv")
+        sys.exit(f"mutants: more than two waivers of {block['table']} in dv/mutants/waivers.tsv")
     units = opt.units.split()
     rows = [r for r in rows if (not units or r["unit"] in units) and (not opt.ids or r["id"] in opt.ids)]
     if not rows:
@@ -150,7 +198,7 @@ def main():
     sim = shlex.split(opt.sim)
     if "/" in sim[0] and not os.path.isabs(sim[0]):
         sim[0] = str(ROOT / sim[0])
-    print(f"mutants: {len(rows)} row(s), units {' '.join(sorted({r['unit'] for r in rows}))},"
+    print(f"mutants: {block['table']}, {len(rows)} row(s), units {' '.join(sorted({r['unit'] for r in rows}))},"
           f" {opt.jobs} at a time, work in {BUILD}/", flush=True)
     start = time.monotonic()
 
