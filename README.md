@@ -193,6 +193,7 @@ full and 16,384-cell size.
 | FFT against its model and NumPy's FFT, every length from 1,024 to 65,536, both forms | bit for bit, and within the rounding bound | bit for bit in every test of the FFT's own testbench; within the bound for every length and form | `make test` (`acq_fft_*`) |
 | Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +26.6 ps, +147 ps by the layout estimate | `make synth-acq` |
 | Size, full build | | 203,117 cells (52,083 registers), 143 macros, 463,722 um^2 | `make synth-acq` |
+| Mutants | 30, at most two waived | 30 rows: 27 killed, 1 proved equivalent, 2 waived | `make mutants MUTANT_BLOCK=acq` |
 
 ## Known issues
 
@@ -213,6 +214,12 @@ Each line gives the issue and its reason.
   measured implementation loss taken off the C/N0. The RTL is held to the
   bit-exact model on the searches of the top-level tests, not on the 500
   searches of the detection run.
+- Two of the acquisition engine's mutants are waived (`dv/mutants/waivers.tsv`).
+  `a004` changes the FFT only in the first cycle after reset, when every
+  reader sees valid low, but it has no proof, because the equivalence route
+  cannot box the FFT's delay RAMs of several shapes. `a030` is not equivalent:
+  it moves the accumulator's end-of-frame pulse by a few cycles, which changes
+  no record or summary, and no test observes it.
 - Three register cases are not tested: the upper half of the sample counter
   above 2^32 samples (COUNT_HI is only seen as 0), a job-register write
   followed by START in the next cycle, and a write of 1 to an IRQ_STATUS bit in
