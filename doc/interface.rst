@@ -480,47 +480,89 @@ Kappa ramp
 Energy test
    The kappa = 0 combination ``q_E = max(0, |E1| + |E2| - 2 |c|)`` (and
    ``q_L`` likewise) gives the PCF energy ``pe = q_E^2 + q_L^2`` of a dump.
-   Its average is ``pa = pa + ((pe - pa) >>> MON0.AVG_SHIFT)``, where the
-   ``pa`` on the right is 0 on the first dump of a session. Like ``pp``, which
-   starts from the floor, ``pa`` starts from nothing, so one large noise draw
-   of ``pe`` on a side peak cannot pass the test for the first dumps while
-   ``pp`` is still rising. A dump passes
-   when ``16 pa >= MON2.ENERGY_THR * pp``. Passing and failing dumps drive
-   their own presence and absence counts with ``MON0.LOCK_ON`` and
-   ``MON0.LOCK_OFF``, like code lock. The test is clean while it has not
-   tripped and the last dump passed, and it trips when the failing count
-   reaches ``LOCK_OFF``. A tripped test clears when the passing count reaches
-   ``LOCK_ON``. The test starts tripped, with both counts at 0, at the first
-   dump of a session and after the dump skipped after a sweep's second return
-   step, so it is clean only after ``LOCK_ON`` passing dumps in a row. Without
-   this, one noise dump of ``pe`` on a side peak could pass the test before it
-   had ever failed, and a build without VE and VL would report lock there.
-   Starting tripped is not a trip and starts no recovery.
+   Its average is ``pa = pa + ((pe - pa) >>> MON0.AVG_SHIFT)`` (64 bits
+   signed), where the ``pa`` on the right is 0 on the first dump of a session
+   and at the dump skipped after a sweep's second return step. Like ``pp``,
+   which starts from the floor, ``pa`` starts from nothing, so one large noise
+   draw of ``pe`` on a side peak cannot pass the test while ``pp`` is still
+   rising. With ``t = MON2.ENERGY_THR * pp``, a dump is bad for the test when
+   ``16 pa < t`` and good when ``16 pa >= t + (t >> 2)``. The band between
+   the two is the test's hysteresis. An ``ENERGY_THR`` of 0 makes every dump
+   good, and the test is then open.
 
 Side-peak watchdog
-   With ``s = max(|VE|, |VL|)``, a dump is side-high when
-   ``16 s > MON2.WD_THR * |P|``. A counter ``w`` counts up on a side-high
-   dump and down to no less than 0 otherwise. The watchdog is clean while
-   ``w`` is 0, and it trips when ``w`` reaches ``MON2.WD_LIMIT``. The start
-   of a recovery clears ``w``, and ``w`` stays 0 until tracking resumes, so
-   the sweep's dumps are not counted and the first dump after the return
-   starts from a clean watchdog. In a build without VE and VL the watchdog is
-   always clean.
+   The watchdog averages the very-early and very-late powers like ``pp``:
+   ``ve = ve + ((|VE|^2 - ve) >>> MON0.AVG_SHIFT)`` and ``vl`` likewise from
+   ``|VL|^2`` (CORDIC magnitudes squared, 60 bits, and 64-bit signed
+   averages). The ``ve`` and ``vl`` on the right are ``nf`` on the first dump
+   of a session and the value of ``pp`` at the dump skipped after a sweep's
+   second return step. With ``s = max(ve, vl)`` and
+   ``t = MON2.WD_THR * pp``, a dump is bad for the watchdog when ``16 s > t``
+   and good when ``16 s <= t - (t >> 2)``. ``WD_THR`` is therefore a ratio of
+   average powers, not of one dump's magnitudes. In a build without VE and VL,
+   ``ve`` and ``vl`` stay 0, so every dump is good and the watchdog never trips.
+
+Test counts
+   Each of the two tests keeps a fail count and a pass count (8 bits each,
+   saturating at 255) and a clean bit, and updates them on every tracking dump
+   after its averages:
+
+   * A bad dump increments the fail count, clears the pass count and clears the
+     clean bit.
+   * A good dump clears the fail count and increments the pass count. The
+     clean bit is set when the pass count reaches ``MON0.LOCK_ON``.
+   * A dump that is neither clears the pass count and keeps the fail count and
+     the clean bit.
+
+   The energy test trips when its fail count reaches ``MON0.LOCK_OFF``, and the
+   watchdog when its fail count reaches ``MON2.WD_LIMIT``. A test is clean when
+   its clean bit is set and the tests have settled. The first dump of a
+   session, the start of a recovery and the dump skipped after a sweep's second
+   return step clear both counts and the clean bit of both tests, and neither
+   test is evaluated from the start of a recovery through that skipped dump.
+   The averages ``pa``, ``ve`` and ``vl`` hold over the same dumps.
+
+Settling
+   A settle count (8 bits) is set to ``MON1.SETTLE`` on the first dump of a
+   session and at the dump skipped after a sweep's second return step. Every
+   later tracking dump decrements it when it is not 0, before the tests are
+   evaluated. The tests are settling while the count is not 0. A settling test
+   is never clean, and its fail count stays 0, so it cannot trip. Its pass count
+   runs, so a test whose last ``LOCK_ON`` settling dumps were good is clean on
+   the first dump after settling. Settling lets the averages forget their seeds
+   and gives the DLL time to pull in after a return that lands up to one sweep
+   step off the peak, where the watchdog's power ratio is close to 1. A
+   ``SETTLE`` of 0 turns settling off.
 
 Reported lock
-   Code lock is reported only while presence holds the lock, both the energy
-   test and the watchdog are clean, and no recovery is in progress. A sweep
-   visits offsets off the main peak on purpose, so no lock is reported from
-   the start of a recovery until tracking resumes. The side-peak flag is set on any
-   dump on which either is not clean. The only latency between a slip and the
-   flag is therefore the one dump that sees it, and record release (below)
-   covers that dump.
+   Code lock is reported only while presence holds the lock, the tests have
+   settled, both tests are clean, and no recovery is in progress. The
+   side-peak flag is set on every dump after which either test is not clean,
+   and this includes the settling dumps and the dumps of a recovery. Because
+   both tests decide on averages, a slip to a side peak in mid-track is
+   flagged some dumps after it happens (see Recommended monitor settings below),
+   and code lock is reported over those dumps. Record release (below) must
+   cover this latency, so that a record taken on the side peak carries the
+   flag.
 
 Cycle slips
-   A dump flags a cycle slip when carrier lock was set before it and
-   ``|pe| >= MON2.SLIP_THR << 8`` (phase error, cycles times 2^16). The record
-   flag is the OR of the flags since the channel's previous record. This
-   applies to BPSK-R channels too.
+   The loop processor averages the signed phase error ``pe`` of the carrier
+   discriminators (16 bits signed, cycles times 2^16) into ``sa`` (16 bits
+   signed). ``sa`` is 0 after the first dump of a session and after every
+   dump before which carrier lock was not set. After any other dump
+   ``sa = sa + ((pe - sa) >>> MON0.SLIP_SHIFT)``, with the difference formed
+   in 17 bits signed. The result always lies between the old ``sa`` and
+   ``pe``, so it never overflows. A dump flags a cycle slip when carrier lock
+   was set before it and ``|sa| >= MON2.SLIP_THR << 8`` after it. A
+   ``SLIP_SHIFT`` of 0 gives the single-dump rule ``|pe| >= SLIP_THR << 8``.
+   The record flag is the OR of the flags since the channel's previous record.
+   This applies to BPSK-R channels too.
+
+   The average is signed because a slip moves the phase error in one direction
+   over many dumps while the noise changes sign. A Costas discriminator sees a
+   carrier step of 0.3 cycle as one of -0.2 cycle, and the PLL then pulls that
+   error towards zero, so a data channel needs a lower ``SLIP_THR`` than a
+   pilot channel.
 
 Recovery
    Recovery starts when code lock has not been reported within ``REC1.WAIT``
@@ -545,7 +587,9 @@ Recovery
    times 2^32) and the second the rest, and the dump after each is skipped.
    The dump skipped after the second return step also clears code lock and its
    presence and absence counts, so code lock (and with it carrier lock) is
-   reported again only after ``LOCK_ON`` present dumps at the new offset. The
+   reported again only after ``LOCK_ON`` present dumps at the new offset, and
+   it restarts settling (see Settling above), so no lock is reported and no
+   new recovery starts for ``MON1.SETTLE`` dumps after the return. The
    presence counts run on through the sweep, and without this a return to an
    offset where noise passed the presence test would report lock at once. A sweep
    without such an offset fails and the sweep starts again. The channel goes
@@ -562,7 +606,7 @@ Recovery
 
 Details of the rules above
    The last ``RAMP_HOLD`` dumps of the kappa ramp include the current one.
-   The watchdog counter saturates at 255. A sweep that fails starts again
+   A sweep that fails starts again
    from the first offset, returning there in two half steps with the dump after
    each skipped. The energy of an offset is the sum of ``pe`` over its
    ``DWELL`` dumps, and a ``DWELL`` of 0 counts as 1. The rule on recoveries
@@ -571,18 +615,20 @@ Details of the rules above
    that idles a channel carries ``recovery`` set after failed sweeps and clear
    after the recoveries rule. Kappa keeps its value from a session event until
    the session's first dump. The cycle-slip bit is not cleared by a session
-   event.
+   event. Settling, like the two tests, applies to sine-BOC channels only.
 
 Record release
    A measurement record of a sine-BOC channel is held in the loop processor
    until ``MON1.WINDOW`` dumps of the channel whose epoch sample is after the
    measurement sample have been processed. Its code-lock flag is then set only
-   if code lock was reported after every one of those dumps, and its side-peak
-   flag is set if any of them set it. C/N0 and the other flags are those of
-   the marker. A second marker of the channel, or a session event, releases a
+   if code lock was reported after every one of those dumps, its side-peak
+   flag is set if any of them set it, and its cycle-slip flag is set if the
+   marker's was set or any of them flagged a slip. C/N0 and the other flags
+   are those of the marker. A second marker of the channel, or a session event, releases a
    held record at once with the side-peak flag set and the code-lock flag of
    the window dumps seen so far, or, when no window dump has been seen, the
-   code-lock flag of the marker. A held record is never overwritten or
+   code-lock flag of the marker, and the cycle-slip flag of the marker and of
+   the window dumps seen so far. A held record is never overwritten or
    released twice: a second marker first releases the held record in this way
    and is then held itself. A ``WINDOW`` of 0 releases the record at once
    with the flags of the channel's last dump. The measurement period
@@ -592,10 +638,7 @@ Record release
 Recommended monitor settings
    The settings below are the ones the specification recommends for
    integrations of 1 ms, and the no-signal and pull-in checks use them. The
-   fields that apply to sine-BOC only are ignored for BPSK-R. With them a
-   sine-BOC(1,1) channel on its main peak at 40 dB-Hz has about 1% of its
-   dumps flagged, but at 35 dB-Hz about a fifth, with false recoveries, so
-   integrations of 1 ms are not usable for sine-BOC at that level.
+   fields that apply to sine-BOC only are ignored for BPSK-R.
 
    .. list-table::
       :header-rows: 1
@@ -611,22 +654,28 @@ Recommended monitor settings
         - Power averages over about eight dumps, or sixteen where the energy test alone must find a side peak
       * - ``MON0.LOCK_ON``, ``MON0.LOCK_OFF``
         - 4, 8
-        - Dumps to set and to clear a lock
+        - Dumps to set and to clear a lock, good dumps to clean a test, and bad dumps to trip the energy test
+      * - ``MON0.SLIP_SHIFT``
+        - 2
+        - Phase error averaged over about four dumps
       * - ``MON1.PLI_THR``
         - 5243
         - Phase-good below 0.08 cycle
       * - ``MON1.WINDOW``
-        - 1
-        - One dump after ``S`` judges a held record
+        - 24
+        - Covers the flag latency of a slip to a side peak and of a cycle slip
+      * - ``MON1.SETTLE``
+        - 32
+        - Tests settle for 32 dumps after a handover and after a return
       * - ``MON2.ENERGY_THR``
-        - 6 for M = 2, 1 for M = 4, 0 above
-        - Passes above 0.375 of ``|P|^2`` for M = 2 and 0.0625 for M = 4, and the test is open above M = 4
+        - 3 for M = 2, 1 for M = 4, 0 above, and 6 for M = 2 in a build without VE and VL
+        - Bad below 0.1875 of ``pp`` for M = 2 (0.375 without VE and VL) and 0.0625 for M = 4, and the test is open above M = 4
       * - ``MON2.WD_THR``, ``MON2.WD_LIMIT``
-        - 20 for M = 2 and 16 above, 4
-        - Side-high when VE or VL exceeds 1.25 P for M = 2 and P above
+        - 16, 8
+        - Bad when the larger of ``ve`` and ``vl`` exceeds ``pp``, good below 0.75 of it
       * - ``MON2.SLIP_THR``
-        - 51
-        - A slip is a phase error of 0.2 cycle or more
+        - 41 for a pilot channel, 28 for a data channel
+        - A slip is an averaged phase error of 0.160 or 0.109 cycle or more
       * - ``REC0.STEP``, ``REC0.COUNT``
         - the widest step allowed by the Recovery rules above, at most 12,288, and the fewest offsets that cover 3 chips
         -
@@ -634,11 +683,58 @@ Recommended monitor settings
         - 4, 3
         -
       * - ``REC1.WAIT``, ``REC1.LOCK_HOLD``, ``REC1.RAMP_HOLD``
-        - 30, 20, 10
+        - 80, 20, 10
         -
       * - ``MON3.NBW``
         - ``round(4096 g)`` for the front end
         - See Noise-bandwidth factor in `Lock monitor`_
+
+   The thresholds follow from the correlator values of sine-BOC(1,1). VE and
+   VL sit at +/-Ts (half a chip), which is on the ACF's negative side peaks, so
+   on the main peak each has half the amplitude of P and a quarter of its
+   power. On a side peak at +/-Ts the roles change. P falls to half amplitude,
+   one of VE and VL sits on the main peak and the other on the ACF's zero at
+   one chip. Without noise the watchdog's power ratio ``s / pp`` is therefore
+   0.25 on the main peak and 4 on a side peak, and noise of the same power in
+   every correlator pulls both towards 1. At 35 dB-Hz and 1 ms (C/N0 T of 3.2)
+   the ratio averages 0.50 on the main peak and 2.4 on a side peak. With
+   ``AVG_SHIFT`` 3, the averaged ratio passes 1 on about one main-peak dump in
+   10,000 and falls below 1 on about one side-peak dump in 10,000, and a test
+   needs ``LOCK_ON`` good dumps in a row to become clean again. For M = 4 and
+   above the ratio without noise is about 0.6 on the main peak and 1.6 on a
+   side peak, so the same threshold applies, with less margin.
+
+   The energy test adds little for M = 2 at low C/N0, because noise brings
+   the two peaks' energy ratios ``pa / pp`` close together (0.50 on the main
+   peak and 0.37 on a side peak at 35 dB-Hz, 0.66 and 0.09 at 45 dB-Hz). Its
+   threshold of 0.1875 in the default build only backs up the watchdog. In a
+   build without VE and VL it must find side peaks alone, so it uses 0.375
+   and sixteen-dump averages. That build separates the peaks at 40 dB-Hz and
+   above. At 35 dB-Hz with 1 ms integrations it flags about a tenth of the
+   main-peak dumps, starts false recoveries, and can report a side peak as
+   code lock without the flag before the test trips, so you must not rely on
+   it there.
+
+   With these settings and sine-BOC(1,1) on its main peak, the fraction of
+   flagged dumps after settling is below 0.1% at 35 dB-Hz and below 0.01% at
+   40 and 45 dB-Hz, and no test trips. On a side peak at +/-Ts the watchdog is
+   bad on every dump after settling and trips ``WD_LIMIT`` dumps later, so a
+   handover there ends in a recovery without a dump reported as code lock.
+   After a code step of Ts in mid-track at 40 dB-Hz, the side-peak flag is set
+   after a median of 5 dumps and at most 9, and at most 15 at 35 dB-Hz. A
+   data channel at 40 dB-Hz flags a carrier step of 0.3 cycle within 21 dumps
+   and a pilot channel within 6. ``WINDOW`` covers both latencies, so the
+   measurement period must exceed 24 integrations. Noise alone at 35 dB-Hz
+   flags a cycle slip on about 6 in 100,000 dumps of a data channel and 2 in
+   100,000 of a pilot channel.
+
+   ``SETTLE`` covers a return one sweep step off the peak. There the watchdog
+   ratio is close to 1, and a first-order DLL of 4 Hz at kappa 0 brings it
+   below 1 within about 7 dumps and below 0.75 within about 24 dumps at 40
+   dB-Hz and 42 at 35 dB-Hz. A test that settled before that can only trip on
+   ``WD_LIMIT`` bad dumps with no good dump between them. ``WAIT`` must exceed
+   ``SETTLE`` and the time the DLL needs to make the watchdog good again, plus
+   ``LOCK_ON``.
 
 Measurements
 ------------
@@ -818,11 +914,11 @@ monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
    * - 0x1C
      - MON0
      - RW cfg
-     - [7:0] SIG_THR (Q4.4), [11:8] AVG_SHIFT, [23:16] LOCK_ON, [31:24] LOCK_OFF.
+     - [7:0] SIG_THR (Q4.4), [11:8] AVG_SHIFT, [15:12] SLIP_SHIFT, [23:16] LOCK_ON, [31:24] LOCK_OFF.
    * - 0x20
      - MON1
      - RW cfg
-     - [15:0] PLI_THR (cycles times 2^16), [23:16] WINDOW (dumps, sine-BOC only).
+     - [15:0] PLI_THR (cycles times 2^16), [23:16] WINDOW (dumps, sine-BOC only), [31:24] SETTLE (dumps, sine-BOC only).
    * - 0x24 to 0x3C
      - COEF_TRACK
      - RW cfg
@@ -899,7 +995,9 @@ and 23 to 26 for MON2, REC0, REC1 and MON3.
 Channel words marked "cfg" and the handover words are kept in a RAM with
 parity. Their contents are undefined after reset, so you must write every
 one of them before the first COMMIT and START. Reserved bits read back as
-written.
+written. Like every cfg field, ``MON0.SLIP_SHIFT`` and ``MON1.SETTLE`` have
+no reset value. Written as 0, they give the single-dump slip rule and no
+settling.
 
 A COMMIT is refused with cause CONFIG when any of these holds: BOC is set and
 M is not even from 2 to 12; CODE_LEN is 0 or above 10,230; EPOCH_LEN is 0;
