@@ -388,7 +388,8 @@ C/N0 0 and no lock.
 
 #. ``pw = |P|^2`` from the CORDIC magnitude (60 bits).
 #. ``nf = (nsamp * power_ref * 114 * MON3.NBW) >> 29``, exact, with no
-   rounding before the shift. The factor 114 is the mean of ``cos^2 + sin^2``
+   rounding before the shift. The product needs up to 73 bits and ``nf`` up
+   to 44 bits, so the product must not be cut to 64 bits. The factor 114 is the mean of ``cos^2 + sin^2``
    over the carrier table (42) times the CORDIC gain squared (2.7118),
    rounded. ``NBW`` is the noise-bandwidth factor of the channel (Q4.12, see
    Noise-bandwidth factor below).
@@ -441,9 +442,10 @@ Noise-bandwidth factor
    end alone (the ``g`` of a replica much narrower than the filter). Leave it
    0 to report C/N0 as seen at the block's input.
 
-For BPSK-R the PCF energy test, the side-peak watchdog and recovery are
-bypassed, because E2 and L2 are always zero, and code lock rests on signal
-presence alone. A BPSK-R signal has no side peak to recover from, so a loss of
+For BPSK-R the PCF energy test, the side-peak watchdog, settling, the C/N0
+floor and recovery are bypassed, because E2 and L2 are always zero, and code
+lock rests on signal presence alone. Cycle slips and record release apply to
+both modulations. A BPSK-R signal has no side peak to recover from, so a loss of
 lock is only reported, and you hand the channel over again from acquisition.
 Sine-BOC channels add the steps of the next section.
 
@@ -452,8 +454,7 @@ Sine-BOC tracking
 
 A sine-BOC channel uses the same CORDIC, divider, carrier discriminators,
 filters and lock monitor as BPSK-R. It differs in the code discriminator, the
-kappa ramp, two more monitor tests, cycle-slip flags, recovery and the
-release of its measurement records. The configuration of this section lives in
+kappa ramp, two more monitor tests, settling, the C/N0 floor and recovery. The configuration of this section lives in
 the channel's monitor window (see `Registers`_).
 
 PCF discriminator
@@ -479,14 +480,15 @@ Kappa ramp
 
 Energy test
    The kappa = 0 combination ``q_E = max(0, |E1| + |E2| - 2 |c|)`` (and
-   ``q_L`` likewise) gives the PCF energy ``pe = q_E^2 + q_L^2`` of a dump.
-   Its average is ``pa = pa + ((pe - pa) >>> MON0.AVG_SHIFT)`` (64 bits
-   signed), where the ``pa`` on the right is 0 on the first dump of a session
-   and at the dump skipped after a sweep's second return step. Like ``pp``,
-   which starts from the floor, ``pa`` starts from nothing, so one large noise
-   draw of ``pe`` on a side peak cannot pass the test while ``pp`` is still
+   ``q_L`` likewise) gives the PCF energy ``en = q_E^2 + q_L^2`` of a dump.
+   Its average is ``ea = ea + ((en - ea) >>> MON0.AVG_SHIFT)`` (64 bits
+   signed), where the ``ea`` on the right is 0 on the first dump of a session.
+   The dump skipped after a sweep's second return step sets ``ea`` to 0
+   without averaging its own ``en``. Like ``pp``,
+   which starts from the floor, ``ea`` starts from nothing, so one large noise
+   draw of ``en`` on a side peak cannot pass the test while ``pp`` is still
    rising. With ``t = MON2.ENERGY_THR * pp``, a dump is bad for the test when
-   ``16 pa < t`` and good when ``16 pa >= t + (t >> 2)``. The band between
+   ``16 ea < t`` and good when ``16 ea >= t + (t >> 2)``. The band between
    the two is the test's hysteresis. An ``ENERGY_THR`` of 0 makes every dump
    good, and the test is then open.
 
@@ -495,12 +497,18 @@ Side-peak watchdog
    ``ve = ve + ((|VE|^2 - ve) >>> MON0.AVG_SHIFT)`` and ``vl`` likewise from
    ``|VL|^2`` (CORDIC magnitudes squared, 60 bits, and 64-bit signed
    averages). The ``ve`` and ``vl`` on the right are ``nf`` on the first dump
-   of a session and the value of ``pp`` at the dump skipped after a sweep's
-   second return step. With ``s = max(ve, vl)`` and
+   of a session. The dump skipped after a sweep's second return step sets both
+   to its own ``pp`` (after that dump's update of ``pp``), without averaging
+   its own VE and VL. With ``s = max(ve, vl)`` and
    ``t = MON2.WD_THR * pp``, a dump is bad for the watchdog when ``16 s > t``
    and good when ``16 s <= t - (t >> 2)``. ``WD_THR`` is therefore a ratio of
    average powers, not of one dump's magnitudes. In a build without VE and VL,
    ``ve`` and ``vl`` stay 0, so every dump is good and the watchdog never trips.
+
+   The products ``ENERGY_THR * pp`` and ``WD_THR * pp``, the sums and
+   differences with ``t >> 2`` and the comparisons of both tests are exact.
+   ``pp`` is below 2^60, so ``t`` needs 68 bits and ``t + (t >> 2)`` 69 bits,
+   and neither may be cut to 64 bits.
 
 Test counts
    Each of the two tests keeps a fail count and a pass count (8 bits each,
@@ -514,13 +522,17 @@ Test counts
    * A dump that is neither clears the pass count and keeps the fail count and
      the clean bit.
 
-   The energy test trips when its fail count reaches ``MON0.LOCK_OFF``, and the
-   watchdog when its fail count reaches ``MON2.WD_LIMIT``. A test is clean when
-   its clean bit is set and the tests have settled. The first dump of a
-   session, the start of a recovery and the dump skipped after a sweep's second
-   return step clear both counts and the clean bit of both tests, and neither
-   test is evaluated from the start of a recovery through that skipped dump.
-   The averages ``pa``, ``ve`` and ``vl`` hold over the same dumps.
+   The energy test trips on a dump that raises its fail count from below
+   ``MON0.LOCK_OFF`` to ``LOCK_OFF``, and the watchdog on a dump that raises its
+   fail count from below ``MON2.WD_LIMIT`` to ``WD_LIMIT``. A limit of 0
+   therefore never trips. A test is clean when its clean bit is set and the
+   tests have settled. The first dump of a session, the start of a recovery
+   and the dump skipped after a sweep's second return step clear both counts
+   and the clean bit of both tests, and neither test is evaluated from the
+   start of a recovery through that skipped dump. The averages ``ea``, ``ve``
+   and ``vl`` hold over the same dumps, up to the seeding at the skipped dump.
+   Because the clean bits are cleared at the start of a recovery, the dump that
+   starts it carries the side-peak flag whatever its cause.
 
 Settling
    A settle count (8 bits) is set to ``MON1.SETTLE`` on the first dump of a
@@ -531,19 +543,29 @@ Settling
    runs, so a test whose last ``LOCK_ON`` settling dumps were good is clean on
    the first dump after settling. Settling lets the averages forget their seeds
    and gives the DLL time to pull in after a return that lands up to one sweep
-   step off the peak, where the watchdog's power ratio is close to 1. A
-   ``SETTLE`` of 0 turns settling off.
+   step off the peak, where the watchdog's power ratio is close to 1.
+   ``ea`` starts from 0, so COMMIT refuses a sine-BOC ``SETTLE`` below
+   ``2^AVG_SHIFT`` (see `Registers`_).
+
+C/N0 floor
+   Code lock is reported only while the channel's C/N0 after the dump is at
+   least ``REC1.CN0_FLOOR << 8``. A floor of 0 turns this off. The floor is
+   meant for the build without VE and VL, where the energy test alone cannot
+   separate the peaks at low C/N0 (see Recommended monitor settings below). On
+   a side peak of sine-BOC(1,1) P has half its amplitude, so the C/N0 read
+   there is about 6 dB below that of the main peak, and a floor of 38 dB-Hz
+   also withholds lock on the side peaks of signals up to about 44 dB-Hz.
 
 Reported lock
    Code lock is reported only while presence holds the lock, the tests have
-   settled, both tests are clean, and no recovery is in progress. The
-   side-peak flag is set on every dump after which either test is not clean,
-   and this includes the settling dumps and the dumps of a recovery. Because
-   both tests decide on averages, a slip to a side peak in mid-track is
-   flagged some dumps after it happens (see Recommended monitor settings below),
-   and code lock is reported over those dumps. Record release (below) must
-   cover this latency, so that a record taken on the side peak carries the
-   flag.
+   settled, both tests are clean, C/N0 is at or above the floor, and no
+   recovery is in progress. The side-peak flag is set on every dump after which
+   either test is not clean or C/N0 is below the floor, and this includes the
+   settling dumps and the dumps of a recovery. Because both tests decide on
+   averages, a slip to a side peak in mid-track is flagged some dumps after it
+   happens (see Recommended monitor settings below), and code lock is reported
+   over those dumps. Record release (below) must cover this latency, so that a
+   record taken on the side peak carries the flag.
 
 Cycle slips
    The loop processor averages the signed phase error ``pe`` of the carrier
@@ -565,75 +587,84 @@ Cycle slips
    pilot channel.
 
 Recovery
-   Recovery starts when code lock has not been reported within ``REC1.WAIT``
-   dumps of the first dump of a session or of the end of the last recovery,
-   when code lock is lost, or when the energy test or the watchdog trips.
-   It sets ``k`` to ``KAPPA.PULL``, switches to the wide coefficient set,
-   holds the DLL state and leaves out the DLL terms from the code rate. It
-   also holds ``w1`` and ``w2`` and leaves out every PLL and FLL term, so the
-   carrier rate stays ``w1 >>> 24``, because the sweep's dumps on noise or on
-   a negative side lobe (where P changes sign) would drive the carrier loop
-   with false errors. Both holds last from the dump that starts the recovery
-   through the dump skipped after the second return step. It then visits ``REC0.COUNT`` offsets ``o_j = -1.5 + j * REC0.STEP / 2^16``
-   chips from the code position at which it started, each by a code step in
-   an NCO update. The dump that follows a step is skipped, and the next
-   ``REC0.DWELL`` dumps are averaged into the offset's PCF energy ``pe`` and
-   its presence (``16 pp > SIG_THR * nf`` at the end of the dwell, with
-   ``pp`` reseeded at the first dwell dump). After the last offset the code
-   steps to the offset with the largest averaged ``pe`` among those with
-   signal present, the first one on a tie, and tracking resumes. Because a
-   code step is limited to 2 chips, the return is made in two updates, the
-   first stepping half the distance (arithmetic shift right by one, in chips
-   times 2^32) and the second the rest, and the dump after each is skipped.
-   The dump skipped after the second return step also clears code lock and its
-   presence and absence counts, so code lock (and with it carrier lock) is
-   reported again only after ``LOCK_ON`` present dumps at the new offset, and
-   it restarts settling (see Settling above), so no lock is reported and no
-   new recovery starts for ``MON1.SETTLE`` dumps after the return. The
-   presence counts run on through the sweep, and without this a return to an
-   offset where noise passed the presence test would report lock at once. A sweep
-   without such an offset fails and the sweep starts again. The channel goes
-   idle with cause RECOVERY_FAILED, and raises the interrupt, when
-   ``REC0.MAX_FAIL`` sweeps in a row have failed, or when that many recoveries
-   in a row ended without code lock being reported for ``REC1.LOCK_HOLD``
-   dumps in between.
+   Recovery starts on a tracking dump when code lock has not been reported
+   within ``REC1.WAIT`` dumps of the first dump of a session or of the end of
+   the last recovery, when code lock is lost, or when the energy test or the
+   watchdog trips. Code lock is lost on a dump whose absence count reaches
+   ``LOCK_OFF`` while presence held the lock before it, which clears the lock.
+   A loss on a settling dump starts no recovery, and the tests cannot trip
+   while settling, so only the ``WAIT`` rule can start a recovery while the
+   tests settle. It sets ``k`` to ``KAPPA.PULL``, switches to the wide
+   coefficient set, holds the DLL state and leaves out the DLL terms from the
+   code rate. It also holds ``w1`` and ``w2`` and leaves out every PLL and FLL
+   term, so the carrier rate stays ``w1 >>> 24``, because the sweep's dumps on
+   noise or on a negative side lobe (where P changes sign) would drive the
+   carrier loop with false errors. Both holds last from the dump that starts
+   the recovery through the dump skipped after the second return step. It
+   then visits ``REC0.COUNT`` offsets ``o_j = -1.5 + j * REC0.STEP / 2^16``
+   chips from the code position at which it started, each by a code step in an
+   NCO update. The dump that follows a step is skipped, and the next
+   ``REC0.DWELL`` dumps are averaged into the offset's PCF energy and its
+   presence (``16 pp > SIG_THR * nf`` at the end of the dwell). At the first
+   dwell dump ``pp`` is reseeded to that dump's ``pw``, and later dwell dumps
+   average as usual. After the last offset the code steps to the offset with
+   the largest PCF energy among those with signal present, the first one on a
+   tie, and tracking resumes. Because a code step is limited to 2 chips, the
+   return is made in two updates, the first stepping half the distance
+   (arithmetic shift right by one, in chips times 2^32) and the second the
+   rest, and the dump after each is skipped. The dump skipped after the second
+   return step also clears code lock and its presence and absence counts, so
+   code lock (and with it carrier lock) is reported again only after
+   ``LOCK_ON`` present dumps at the new offset, and it restarts settling (see
+   Settling above), so no lock is reported for ``MON1.SETTLE`` dumps after the
+   return. The presence counts run on through the sweep, and without this a
+   return to an offset where noise passed the presence test would report lock
+   at once. A sweep without such an offset fails and the sweep starts again.
+   The channel goes idle with cause RECOVERY_FAILED, and raises the interrupt,
+   when ``REC0.MAX_FAIL`` sweeps in a row have failed, or when that many
+   recoveries in a row ended without code lock being reported for
+   ``REC1.LOCK_HOLD`` dumps in between.
 
    ``REC0.STEP`` must be narrower than the PCF half-width at the pull-in
    kappa, ``w = (1 - k)/(M (2 - k))`` chip, and ``(COUNT - 1) STEP`` must
-   cover 3 chips. COMMIT refuses a sine-BOC configuration that breaks either
-   (cause CONFIG), checked as ``M STEP (512 - k) >= 2^16 (256 - k)`` and
-   ``(COUNT - 1) STEP < 3 * 2^16``.
+   cover 3 chips and stay below 4 chips, so that each half of the return is a
+   legal code step. COMMIT refuses a sine-BOC configuration that breaks any of
+   these (cause CONFIG), checked as ``M STEP (512 - k) >= 2^16 (256 - k)``,
+   ``(COUNT - 1) STEP < 3 * 2^16`` and ``(COUNT - 1) STEP >= 4 * 2^16``.
 
 Details of the rules above
    The last ``RAMP_HOLD`` dumps of the kappa ramp include the current one.
    A sweep that fails starts again
    from the first offset, returning there in two half steps with the dump after
-   each skipped. The energy of an offset is the sum of ``pe`` over its
+   each skipped. The energy of an offset is the sum of ``en`` over its
    ``DWELL`` dumps, and a ``DWELL`` of 0 counts as 1. The rule on recoveries
    without lock is applied at the end of each recovery, so a ``MAX_FAIL`` of 1
    idles the channel at its first return without lock. The status of the dump
    that idles a channel carries ``recovery`` set after failed sweeps and clear
    after the recoveries rule. Kappa keeps its value from a session event until
    the session's first dump. The cycle-slip bit is not cleared by a session
-   event. Settling, like the two tests, applies to sine-BOC channels only.
+   event. Settling and the C/N0 floor, like the two tests, apply to sine-BOC
+   channels only.
 
 Record release
-   A measurement record of a sine-BOC channel is held in the loop processor
-   until ``MON1.WINDOW`` dumps of the channel whose epoch sample is after the
-   measurement sample have been processed. Its code-lock flag is then set only
-   if code lock was reported after every one of those dumps, its side-peak
-   flag is set if any of them set it, and its cycle-slip flag is set if the
-   marker's was set or any of them flagged a slip. C/N0 and the other flags
-   are those of the marker. A second marker of the channel, or a session event, releases a
-   held record at once with the side-peak flag set and the code-lock flag of
-   the window dumps seen so far, or, when no window dump has been seen, the
-   code-lock flag of the marker, and the cycle-slip flag of the marker and of
-   the window dumps seen so far. A held record is never overwritten or
-   released twice: a second marker first releases the held record in this way
-   and is then held itself. A ``WINDOW`` of 0 releases the record at once
-   with the flags of the channel's last dump. The measurement period
-   must therefore exceed ``WINDOW`` integrations for records to carry a full
-   evaluation.
+   A measurement record is held in the loop processor until ``MON1.WINDOW``
+   dumps of the channel whose epoch sample is after the measurement sample
+   have been processed. Its code-lock flag is then set only if code lock was
+   reported after every one of those dumps, its side-peak flag is set if any of
+   them set it, and its cycle-slip flag is set if the marker's was set or any
+   of them flagged a slip. C/N0 and the other flags are those of the marker. A
+   second marker of the channel, or a session event, releases a held record at
+   once with the side-peak flag set and the code-lock flag of the window dumps
+   seen so far, or, when no window dump has been seen, the code-lock flag of
+   the marker, and the cycle-slip flag of the marker and of the window dumps
+   seen so far. A held record is never overwritten or released twice: a second
+   marker first releases the held record in this way and is then held itself.
+   A ``WINDOW`` of 0 releases the record at once with the flags of the
+   channel's last dump. The measurement period must therefore exceed
+   ``WINDOW`` integrations for records to carry a full evaluation. Records of
+   BPSK-R channels are held in the same way, so that a cycle slip just before
+   the measurement sample is flagged in its own record. Their side-peak flag
+   is always 0, including at an early release.
 
 Recommended monitor settings
    The settings below are the ones the specification recommends for
@@ -646,6 +677,12 @@ Recommended monitor settings
       * - Field
         - Value
         - Meaning
+      * - ``SPACING``
+        - ``round(2^32 / (5 M))`` for sine-BOC, 429,496,730 for M = 2
+        - Half the early-late spacing is a fifth of Ts (0.1 chip for M = 2), which ``ENERGY_THR`` assumes
+      * - ``KAPPA.PULL``
+        - 0
+        - Widest PCF main peak during pull-in and sweeps
       * - ``MON0.SIG_THR``
         - 40
         - Signal present above 2.5 times the noise floor
@@ -662,7 +699,7 @@ Recommended monitor settings
         - 5243
         - Phase-good below 0.08 cycle
       * - ``MON1.WINDOW``
-        - 24
+        - 24, and 64 for sine-BOC in a build without VE and VL
         - Covers the flag latency of a slip to a side peak and of a cycle slip
       * - ``MON1.SETTLE``
         - 32
@@ -671,20 +708,26 @@ Recommended monitor settings
         - 3 for M = 2, 1 for M = 4, 0 above, and 6 for M = 2 in a build without VE and VL
         - Bad below 0.1875 of ``pp`` for M = 2 (0.375 without VE and VL) and 0.0625 for M = 4, and the test is open above M = 4
       * - ``MON2.WD_THR``, ``MON2.WD_LIMIT``
-        - 16, 8
-        - Bad when the larger of ``ve`` and ``vl`` exceeds ``pp``, good below 0.75 of it
+        - 16, 8 for M = 2 and 4
+        - Bad when the larger of ``ve`` and ``vl`` exceeds ``pp``, good below 0.75 of it. Not supported for M of 6 and above (see below)
       * - ``MON2.SLIP_THR``
         - 41 for a pilot channel, 28 for a data channel
         - A slip is an averaged phase error of 0.160 or 0.109 cycle or more
-      * - ``REC0.STEP``, ``REC0.COUNT``
-        - the widest step allowed by the Recovery rules above, at most 12,288, and the fewest offsets that cover 3 chips
-        -
+      * - ``REC0.STEP``
+        - 12,288 for M = 2, ``floor(2^14 / M)`` above
+        - 0.75 of the PCF half-width at kappa 0 for M = 2 and half of it above, so that a return one step off keeps P, VE and VL away from their nulls
+      * - ``REC0.COUNT``
+        - ``ceil(3 * 2^16 / STEP) + 1`` (17 for M = 2, 49 for M = 4)
+        - The fewest offsets that cover 3 chips
       * - ``REC0.DWELL``, ``REC0.MAX_FAIL``
         - 4, 3
         -
       * - ``REC1.WAIT``, ``REC1.LOCK_HOLD``, ``REC1.RAMP_HOLD``
         - 80, 20, 10
         -
+      * - ``REC1.CN0_FLOOR``
+        - 0, and 38 for sine-BOC in a build without VE and VL
+        - Lock withheld below 38 dB-Hz where the energy test alone cannot separate the peaks
       * - ``MON3.NBW``
         - ``round(4096 g)`` for the front end
         - See Noise-bandwidth factor in `Lock monitor`_
@@ -700,33 +743,60 @@ Recommended monitor settings
    the ratio averages 0.50 on the main peak and 2.4 on a side peak. With
    ``AVG_SHIFT`` 3, the averaged ratio passes 1 on about one main-peak dump in
    10,000 and falls below 1 on about one side-peak dump in 10,000, and a test
-   needs ``LOCK_ON`` good dumps in a row to become clean again. For M = 4 and
-   above the ratio without noise is about 0.6 on the main peak and 1.6 on a
-   side peak, so the same threshold applies, with less margin.
+   needs ``LOCK_ON`` good dumps in a row to become clean again.
+
+   For larger M the two ratios close in. Without noise they are
+   ``((M - 1) / M)^2`` on the main peak and ``(M / (M - 1))^2`` on a side peak,
+   0.56 and 1.78 for M = 4. With the settings above and M = 4, 3.6% of
+   main-peak dumps after settling are flagged at 35 dB-Hz, 0.3% at 40 dB-Hz and
+   none at 45 dB-Hz, no test trips on the main peak, and every handover to a
+   side peak trips the watchdog with no dump reported as code lock. For M = 6
+   the main-peak ratio is already 0.69 without noise, close to the good edge
+   of 0.75, and from M = 8 it lies above it. The watchdog then seldom or never
+   becomes clean, so code lock is seldom or never reported and recoveries repeat
+   until the channel goes idle. A side peak is still flagged, but the monitor
+   does not support sine-BOC with M of 6 and above at 1 ms.
 
    The energy test adds little for M = 2 at low C/N0, because noise brings
-   the two peaks' energy ratios ``pa / pp`` close together (0.50 on the main
+   the two peaks' energy ratios ``ea / pp`` close together (0.50 on the main
    peak and 0.37 on a side peak at 35 dB-Hz, 0.66 and 0.09 at 45 dB-Hz). Its
-   threshold of 0.1875 in the default build only backs up the watchdog. In a
-   build without VE and VL it must find side peaks alone, so it uses 0.375
-   and sixteen-dump averages. That build separates the peaks at 40 dB-Hz and
-   above. At 35 dB-Hz with 1 ms integrations it flags about a tenth of the
-   main-peak dumps, starts false recoveries, and can report a side peak as
-   code lock without the flag before the test trips, so you must not rely on
-   it there.
+   threshold of 0.1875 in the default build only backs up the watchdog. The
+   ratio also depends on the early-late spacing. Without noise it is 0.72 on
+   the main peak at the recommended spacing of 0.1 chip for M = 2 but 0.08 at
+   0.2 chip, so the values of ``ENERGY_THR`` hold only with the recommended
+   ``SPACING``.
 
-   With these settings and sine-BOC(1,1) on its main peak, the fraction of
-   flagged dumps after settling is below 0.1% at 35 dB-Hz and below 0.01% at
-   40 and 45 dB-Hz, and no test trips. On a side peak at +/-Ts the watchdog is
-   bad on every dump after settling and trips ``WD_LIMIT`` dumps later, so a
-   handover there ends in a recovery without a dump reported as code lock.
-   After a code step of Ts in mid-track at 40 dB-Hz, the side-peak flag is set
-   after a median of 5 dumps and at most 9, and at most 15 at 35 dB-Hz. A
-   data channel at 40 dB-Hz flags a carrier step of 0.3 cycle within 21 dumps
-   and a pilot channel within 6. ``WINDOW`` covers both latencies, so the
-   measurement period must exceed 24 integrations. Noise alone at 35 dB-Hz
-   flags a cycle slip on about 6 in 100,000 dumps of a data channel and 2 in
-   100,000 of a pilot channel.
+   In a build without VE and VL the energy test must find side peaks alone,
+   so it uses 0.375 and sixteen-dump averages, and the C/N0 floor withholds
+   lock below 38 dB-Hz. That build meets the side-peak targets only at 40
+   dB-Hz and above. Without the floor, at 35 dB-Hz the energy test trips on
+   the main peak in most channels within 600 dumps, and a handover to a side
+   peak is reported as code lock without the flag before the test trips in a
+   few channels of a thousand. With the floor, code lock is not reported at 35
+   dB-Hz, on the main peak or on a side peak, so recoveries repeat until the
+   channel goes idle, and you must hand the channel over again with longer
+   integrations. At 40 dB-Hz the floor withholds lock on about 0.6% of
+   main-peak dumps. A code step of Ts in mid-track is flagged after a median of
+   11 dumps and at most 19 at 40 dB-Hz, where the floor acts, and after a
+   median of 22 to 24 dumps and at most 30 from 43 to 50 dB-Hz, where the
+   energy test alone finds it. This build therefore uses a ``WINDOW`` of 64
+   and a measurement period above 64 integrations.
+
+   With the settings above and sine-BOC(1,1) held still on its main peak in
+   the default build, the fraction of flagged dumps is below 0.1% at 35 dB-Hz
+   and below 0.01% at 40 and 45 dB-Hz, and no test trips. Closed loops add
+   the flags of their own tracking errors to these fractions. These fractions, and every
+   flagged fraction of the targets, count the dumps after settling only,
+   because the first ``SETTLE`` dumps of a session (32 of the first 600) are
+   flagged by design. On a side peak at +/-Ts the watchdog is bad on every
+   dump after settling and trips ``WD_LIMIT`` dumps later, so a handover there
+   ends in a recovery without a dump reported as code lock. After a code step
+   of Ts in mid-track at 40 dB-Hz, the side-peak flag is set after a median of
+   5 dumps and at most 9, and at most 15 at 35 dB-Hz. A data channel at 40
+   dB-Hz flags a carrier step of 0.3 cycle within 21 dumps and a pilot channel
+   within 6. ``WINDOW`` covers both latencies, so the measurement period must
+   exceed 24 integrations. Noise alone at 35 dB-Hz flags a cycle slip on about
+   6 in 100,000 dumps of a data channel and 2 in 100,000 of a pilot channel.
 
    ``SETTLE`` covers a return one sweep step off the peak. There the watchdog
    ratio is close to 1, and a first-order DLL of 4 Hz at kappa 0 brings it
@@ -748,8 +818,8 @@ in a block that has already been handed over is skipped without records.
 
 Each running channel emits a marker at ``S`` (step 3 above). The loop
 processor completes the marker with the channel's C/N0 and flags as they
-stand after every earlier dump of the channel, and writes the record to the
-record FIFO. The FIFO holds at least 64 records. A record that finds no room
+stand after every earlier dump of the channel, holds it as Record release in
+`Sine-BOC tracking`_ describes, and writes the record to the record FIFO. The FIFO holds at least 64 records. A record that finds no room
 is dropped whole, ``RECORD_DROPS`` increments, ``IRQ_STATUS.RECORD_LOSS`` is
 set, and the next record written carries ``FLAG_RECORD_LOSS``.
 
@@ -808,8 +878,8 @@ monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
    * - 0x000
      - VERSION
      - RO
-     - 0x0001_0000
-     - [31:16] major and [15:0] minor release number (release 1.0).
+     - 0x0001_0100
+     - [31:16] major, [15:8] minor and [7:0] patch release number (release 1.1).
    * - 0x004
      - BUILD
      - RO
@@ -918,7 +988,7 @@ monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
    * - 0x20
      - MON1
      - RW cfg
-     - [15:0] PLI_THR (cycles times 2^16), [23:16] WINDOW (dumps, sine-BOC only), [31:24] SETTLE (dumps, sine-BOC only).
+     - [15:0] PLI_THR (cycles times 2^16), [23:16] WINDOW (dumps), [31:24] SETTLE (dumps, sine-BOC only).
    * - 0x24 to 0x3C
      - COEF_TRACK
      - RW cfg
@@ -982,7 +1052,7 @@ monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
    * - 0x08
      - REC1
      - RW cfg
-     - [7:0] WAIT, [15:8] LOCK_HOLD, [23:16] RAMP_HOLD (dumps each).
+     - [7:0] WAIT, [15:8] LOCK_HOLD, [23:16] RAMP_HOLD (dumps each), [31:24] CN0_FLOOR (dB-Hz).
    * - 0x0C
      - MON3
      - RW cfg
@@ -995,9 +1065,9 @@ and 23 to 26 for MON2, REC0, REC1 and MON3.
 Channel words marked "cfg" and the handover words are kept in a RAM with
 parity. Their contents are undefined after reset, so you must write every
 one of them before the first COMMIT and START. Reserved bits read back as
-written. Like every cfg field, ``MON0.SLIP_SHIFT`` and ``MON1.SETTLE`` have
-no reset value. Written as 0, they give the single-dump slip rule and no
-settling.
+written. Like every cfg field, ``MON0.SLIP_SHIFT``, ``MON1.SETTLE`` and
+``REC1.CN0_FLOOR`` have no reset value. A ``SLIP_SHIFT`` of 0 gives the
+single-dump slip rule and a ``CN0_FLOOR`` of 0 turns the floor off.
 
 A COMMIT is refused with cause CONFIG when any of these holds: BOC is set and
 M is not even from 2 to 12; CODE_LEN is 0 or above 10,230; EPOCH_LEN is 0;
@@ -1007,8 +1077,9 @@ SPACING is 0x8000_0000 or more; for sine-BOC, PULL or TRACK kappa
 ``k`` gives ``M * SPACING * (512 - k) >= 2^32 * (256 - k)`` (Delta outside the
 PCF main peak); or the channel is running and CODE, bits 27:8 of INTEG, or
 bits 0 and 7:4 of MODE differ from the running configuration; or, for
-sine-BOC, the recovery step or count breaks the rule of Recovery in
-`Sine-BOC tracking`_. It is
+sine-BOC, the recovery step or count breaks a rule of Recovery in
+`Sine-BOC tracking`_; or, for sine-BOC, ``MON1.SETTLE`` is below
+``2^MON0.AVG_SHIFT``, so that every ``AVG_SHIFT`` of 8 or more is refused. It is
 refused with cause PARITY when a word it reads has a parity error.
 
 A START is refused with cause CONFIG when no configuration has been committed

@@ -39,11 +39,13 @@
 /* Global registers */
 #define SPT_VERSION                  0x000u
 #define SPT_VERSION_ACCESS           SPT_ACCESS_RO
-#define SPT_VERSION_RESET            0x00010000u
+#define SPT_VERSION_RESET            0x00010100u
 #define SPT_VERSION_MAJOR_MASK       0xFFFF0000u
 #define SPT_VERSION_MAJOR_SHIFT      16u
-#define SPT_VERSION_MINOR_MASK       0x0000FFFFu
-#define SPT_VERSION_MINOR_SHIFT      0u
+#define SPT_VERSION_MINOR_MASK       0x0000FF00u
+#define SPT_VERSION_MINOR_SHIFT      8u
+#define SPT_VERSION_PATCH_MASK       0x000000FFu
+#define SPT_VERSION_PATCH_SHIFT      0u
 
 #define SPT_BUILD                    0x004u
 #define SPT_BUILD_ACCESS             SPT_ACCESS_RO
@@ -188,6 +190,8 @@
 #define SPT_CH_MON0_SIG_THR_SHIFT    0u
 #define SPT_CH_MON0_AVG_SHIFT_MASK   0x00000F00u
 #define SPT_CH_MON0_AVG_SHIFT_SHIFT  8u
+#define SPT_CH_MON0_SLIP_SHIFT_MASK  0x0000F000u
+#define SPT_CH_MON0_SLIP_SHIFT_SHIFT 12u
 #define SPT_CH_MON0_LOCK_ON_MASK     0x00FF0000u
 #define SPT_CH_MON0_LOCK_ON_SHIFT    16u
 #define SPT_CH_MON0_LOCK_OFF_MASK    0xFF000000u
@@ -199,6 +203,8 @@
 #define SPT_CH_MON1_PLI_THR_SHIFT    0u
 #define SPT_CH_MON1_WINDOW_MASK      0x00FF0000u
 #define SPT_CH_MON1_WINDOW_SHIFT     16u
+#define SPT_CH_MON1_SETTLE_MASK      0xFF000000u
+#define SPT_CH_MON1_SETTLE_SHIFT     24u
 
 /* Coefficient sets of seven words each */
 #define SPT_CH_COEF_TRACK            0x24u
@@ -306,6 +312,8 @@
 #define SPT_MON_REC1_LOCK_HOLD_SHIFT 8u
 #define SPT_MON_REC1_RAMP_HOLD_MASK  0x00FF0000u
 #define SPT_MON_REC1_RAMP_HOLD_SHIFT 16u
+#define SPT_MON_REC1_CN0_FLOOR_MASK  0xFF000000u
+#define SPT_MON_REC1_CN0_FLOOR_SHIFT 24u
 
 #define SPT_MON_MON3                 0x0Cu
 #define SPT_MON_MON3_ACCESS          SPT_ACCESS_RW

@@ -12,3 +12,5 @@ rtl/chk/spt_lp_chk.sv
 rtl/chk/spt_lp_bind.sv
 rtl/chk/spt_lp_hold_chk.sv
 rtl/chk/spt_lp_hold_bind.sv
+rtl/chk/spt_mon_chk.sv
+rtl/chk/spt_mon_bind.sv

@@ -37,7 +37,8 @@ module spt_lp
     logic signed [ANGLE_W-1:0] theta;
     logic [MAG_W-1:0]          energy_early;
     logic [MAG_W-1:0]          energy_late;
-    logic [MAG_W-1:0]          side;
+    logic [MAG_W-1:0]          side_early;
+    logic [MAG_W-1:0]          side_late;
   } front_t;
 
   // Engine heads
@@ -440,7 +441,8 @@ module spt_lp
       .out_late        (pcf_late),
       .out_energy_early(pcf_front.energy_early),
       .out_energy_late (pcf_front.energy_late),
-      .out_side        (pcf_front.side)
+      .out_side_early  (pcf_front.side_early),
+      .out_side_late   (pcf_front.side_late)
   );
 
   spt_lp_div #(
@@ -551,7 +553,8 @@ module spt_lp
     mon_bus.req_mag          <= slot_front_q[request_tag].mag;
     mon_bus.req_energy_early <= slot_front_q[request_tag].energy_early;
     mon_bus.req_energy_late  <= slot_front_q[request_tag].energy_late;
-    mon_bus.req_side         <= slot_front_q[request_tag].side;
+    mon_bus.req_side_early   <= slot_front_q[request_tag].side_early;
+    mon_bus.req_side_late    <= slot_front_q[request_tag].side_late;
     mon_bus.req_phase_error  <= request_error;
     mon_bus.req_nsamp        <= slot_dump_q[request_tag].nsamp;
     mon_bus.req_floor        <= slot_floor_q[request_tag];
@@ -559,6 +562,7 @@ module spt_lp
     mon_bus.req_sat          <= slot_dump_q[request_tag].sat;
     mon_bus.req_sig_thr      <= slot_cfg_q[request_tag].sig_thr;
     mon_bus.req_avg_shift    <= slot_cfg_q[request_tag].avg_shift;
+    mon_bus.req_slip_shift   <= slot_cfg_q[request_tag].slip_shift;
     mon_bus.req_lock_on      <= slot_cfg_q[request_tag].lock_on;
     mon_bus.req_lock_off     <= slot_cfg_q[request_tag].lock_off;
     mon_bus.req_pli_thr      <= slot_cfg_q[request_tag].pli_thr;

@@ -1,4 +1,4 @@
-// Record release of sine-BOC channels and the record output
+// Record release and the record output
 
 module spt_lp_hold
   import spt_pkg::*;
@@ -8,17 +8,18 @@ module spt_lp_hold
     input logic clk,
     input logic rst_n,
 
-    // A completed marker, held for sine-BOC
+    // A completed marker, held for WINDOW dumps
     input logic            marker_valid,
     input meas_rec_t       marker_rec,
     input logic            marker_boc,
     input logic      [7:0] marker_window,
 
-    // A processed dump of a sine-BOC channel, with its reported lock and side-peak flag
+    // A processed dump, with its reported lock, side-peak flag and slip
     input logic                 dump_valid,
     input logic [CHANNEL_W-1:0] dump_channel,
     input logic                 dump_lock,
     input logic                 dump_side_peak,
+    input logic                 dump_slip,
 
     // Session events release a held record at once
     input logic                 sess_valid,
@@ -50,6 +51,8 @@ module spt_lp_hold
   logic      [NUM_CHANNELS-1:0] lock_q;
   logic      [NUM_CHANNELS-1:0] side_q;
   logic      [NUM_CHANNELS-1:0] seen_q;
+  logic      [NUM_CHANNELS-1:0] slip_q;
+  logic      [NUM_CHANNELS-1:0] boc_q;
 
   logic      [      ADDR_W-1:0] marker_index;
   logic      [      ADDR_W-1:0] dump_index;
@@ -60,6 +63,7 @@ module spt_lp_hold
   logic                         dump_last;
   logic                         dump_lock_new;
   logic                         dump_side_new;
+  logic                         dump_slip_new;
 
   // RAM port
   logic                         ram_en;
@@ -79,6 +83,7 @@ module spt_lp_hold
   logic                         read_lock_q;
   logic                         read_side_q;
   logic                         read_seen_q;
+  logic                         read_slip_q;
   logic                         direct_q;
   meas_rec_t                    direct_rec_q;
 
@@ -99,11 +104,12 @@ module spt_lp_hold
   // A marker first releases whatever its channel still holds, waiting for a window or for the
   // release of a session event, so that no held record is overwritten
   assign marker_release = marker_valid && (held_q[marker_index] || pending_q[marker_index]);
-  assign marker_keep = marker_valid && marker_boc && (marker_window != '0);
+  assign marker_keep = marker_valid && (marker_window != '0);
   assign dump_held = dump_valid && held_q[dump_index];
   assign dump_last = left_q[dump_index] == 8'd1;
   assign dump_lock_new = lock_q[dump_index] && dump_lock;
   assign dump_side_new = side_q[dump_index] || dump_side_peak;
+  assign dump_slip_new = slip_q[dump_index] || dump_slip;
 
   // Pick the lowest channel waiting for a release after a session event
   always_comb begin
@@ -179,17 +185,20 @@ module spt_lp_hold
   end
 
   always_ff @(posedge clk) begin
-    if (marker_valid && marker_boc) begin
+    if (marker_valid) begin
       left_q[marker_index] <= marker_window;
       lock_q[marker_index] <= 1'b1;
       side_q[marker_index] <= 1'b0;
       seen_q[marker_index] <= 1'b0;
+      slip_q[marker_index] <= 1'b0;
+      boc_q[marker_index]  <= marker_boc;
     end
     if (dump_held) begin
       left_q[dump_index] <= left_q[dump_index] - 1'b1;
       lock_q[dump_index] <= dump_lock_new;
       side_q[dump_index] <= dump_side_new;
       seen_q[dump_index] <= 1'b1;
+      slip_q[dump_index] <= dump_slip_new;
     end
   end
 
@@ -212,18 +221,22 @@ module spt_lp_hold
   end
 
   always_ff @(posedge clk) begin
+    // An early release sets the side-peak flag of a sine-BOC record only
     if (marker_release) begin
       read_lock_q <= lock_q[marker_index];
-      read_side_q <= 1'b1;
+      read_side_q <= boc_q[marker_index];
       read_seen_q <= seen_q[marker_index];
+      read_slip_q <= slip_q[marker_index];
     end else if (dump_held && dump_last) begin
       read_lock_q <= dump_lock_new;
       read_side_q <= dump_side_new;
       read_seen_q <= 1'b1;
+      read_slip_q <= dump_slip_new;
     end else begin
       read_lock_q <= lock_q[pending_pick];
-      read_side_q <= 1'b1;
+      read_side_q <= boc_q[pending_pick];
       read_seen_q <= seen_q[pending_pick];
+      read_slip_q <= slip_q[pending_pick];
     end
     defer_rec_q   <= marker_rec;
     defer_index_q <= marker_index;
@@ -235,8 +248,9 @@ module spt_lp_hold
     push     = read_q || direct_q;
     push_rec = direct_rec_q;
     if (read_q) begin
-      push_rec                       = ram_rdata;
-      push_rec.flags[FLAG_SIDE_PEAK] = read_side_q;
+      push_rec                        = ram_rdata;
+      push_rec.flags[FLAG_SIDE_PEAK]  = read_side_q;
+      push_rec.flags[FLAG_CYCLE_SLIP] = ram_rdata.flags[FLAG_CYCLE_SLIP] || read_slip_q;
       // Keep the code lock of the marker, held in the RAM, when the window saw no dump
       if (read_seen_q) begin
         push_rec.flags[FLAG_CODE_LOCK] = read_lock_q;

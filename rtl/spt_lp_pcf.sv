@@ -28,7 +28,8 @@ module spt_lp_pcf
     output logic        [  MAG_W-1:0] out_late,
     output logic        [  MAG_W-1:0] out_energy_early,
     output logic        [  MAG_W-1:0] out_energy_late,
-    output logic        [  MAG_W-1:0] out_side
+    output logic        [  MAG_W-1:0] out_side_early,
+    output logic        [  MAG_W-1:0] out_side_late
 );
 
   localparam logic [PASS_W-1:0] LAST_PASS = VEVL_ENABLE ? PASS_VL : PASS_BL;
@@ -86,8 +87,8 @@ module spt_lp_pcf
   logic                       combo_early_q;
   logic                       combo_valid_q;
 
-  logic        [   MAG_W-1:0] side_first_q;
-  logic        [   MAG_W-1:0] side_q;
+  logic        [   MAG_W-1:0] side_early_q;
+  logic        [   MAG_W-1:0] side_late_q;
   logic        [DONE_DELAY:1] done_q;
 
   // Register the CORDIC results
@@ -122,7 +123,7 @@ module spt_lp_pcf
         PASS_AE, PASS_AL: mix_first_q <= in_mag;
         PASS_BE: mix_term_q <= term_early_q_val;
         PASS_BL: mix_term_q <= term_late_q_val;
-        PASS_VE: side_first_q <= in_mag;
+        PASS_VE: side_early_q <= in_mag;
         default: ;
       endcase
     end
@@ -220,10 +221,10 @@ module spt_lp_pcf
     end
   end
 
-  // Larger of VE and VL
+  // VL comes last, so it is taken outside the pass case like the results
   always_ff @(posedge clk) begin
     if (in_valid && (in_pass == PASS_VL)) begin
-      side_q <= (in_mag > side_first_q) ? in_mag : side_first_q;
+      side_late_q <= in_mag;
     end
   end
 
@@ -244,6 +245,7 @@ module spt_lp_pcf
   assign out_late         = late_q;
   assign out_energy_early = energy_early;
   assign out_energy_late  = energy_late;
-  assign out_side         = VEVL_ENABLE ? side_q : '0;
+  assign out_side_early   = VEVL_ENABLE ? side_early_q : '0;
+  assign out_side_late    = VEVL_ENABLE ? side_late_q : '0;
 
 endmodule

@@ -32,6 +32,7 @@ package spt_lp_pkg;
     logic [7:0]  kappa_track;
     logic [7:0]  kappa_step;
     logic [7:0]  window;
+    logic [7:0]  settle;
     logic [7:0]  energy_thr;
     logic [7:0]  wd_thr;
     logic [7:0]  wd_limit;
@@ -42,6 +43,7 @@ package spt_lp_pkg;
     logic [7:0]  rec_wait;
     logic [7:0]  lock_hold;
     logic [7:0]  ramp_hold;
+    logic [7:0]  cn0_floor;
   } boc_cfg_t;
 
   // Fields of the configuration words that a record uses
@@ -52,6 +54,7 @@ package spt_lp_pkg;
     logic [AID_SCALE_W-1:0] aid_scale;
     logic [7:0]             sig_thr;
     logic [3:0]             avg_shift;
+    logic [3:0]             slip_shift;
     logic [7:0]             lock_on;
     logic [7:0]             lock_off;
     logic [15:0]            pli_thr;
@@ -148,12 +151,14 @@ package spt_lp_pkg;
         BASE_MON0: begin
           next.sig_thr   = data[7:0];
           next.avg_shift = data[11:8];
+          next.slip_shift = data[15:12];
           next.lock_on   = data[23:16];
           next.lock_off  = data[31:24];
         end
         BASE_MON1: begin
           next.pli_thr        = data[15:0];
           next.boc_cfg.window = data[23:16];
+          next.boc_cfg.settle = data[31:24];
         end
         default: begin
           next.nbw        = data[NBW_W-1:0];
@@ -193,6 +198,7 @@ package spt_lp_pkg;
           next.boc_cfg.rec_wait  = data[7:0];
           next.boc_cfg.lock_hold = data[15:8];
           next.boc_cfg.ramp_hold = data[23:16];
+          next.boc_cfg.cn0_floor = data[31:24];
         end
       endcase
     end

@@ -110,7 +110,7 @@ module spt_lp_retire
           lock_time: lock_time
       };
 
-  // Hold sine-BOC records for the dumps behind them, and send every record
+  // Hold records for the dumps behind them, and send every record
   spt_lp_hold #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_hold (
@@ -120,10 +120,11 @@ module spt_lp_retire
       .marker_rec    (meas),
       .marker_boc    (boc),
       .marker_window (window),
-      .dump_valid    (dump_valid && boc),
+      .dump_valid    (dump_valid),
       .dump_channel  (record.channel),
       .dump_lock     (answer.code_lock),
-      .dump_side_peak(answer.side_peak),
+      .dump_side_peak(boc && answer.side_peak),
+      .dump_slip     (answer.slip),
       .sess_valid    (sess_valid),
       .sess_channel  (sess_channel),
       .out_valid     (rec_valid),

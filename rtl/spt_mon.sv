@@ -52,6 +52,7 @@ module spt_mon
     logic                  sat;
     logic                  reported;
     logic                  side_peak;
+    logic signed [ANGLE_W-1:0] slip_avg;
   } mon_state_t;
 
   // Log code L(x) = 256 e + f, e the leading one position and f the eight bits below it
@@ -93,7 +94,10 @@ module spt_mon
   logic        [             7:0] lock_on_q            [          1:13];
   logic        [             7:0] lock_off_q           [          1:13];
   logic        [            15:0] pli_thr_q            [           1:5];
-  logic        [             7:0] slip_thr_1;
+  logic        [             7:0] slip_thr_q           [           1:5];
+  logic        [             3:0] slip_shift_q         [           1:4];
+  logic signed [     ANGLE_W-1:0] phase_error_q        [           1:3];
+  logic        [             7:0] cn0_floor_q          [          1:13];
   logic signed [       CN0_W-1:0] cn0_offset_q         [          1:12];
 
   // Power, noise-floor and phase inputs
@@ -109,8 +113,15 @@ module spt_mon
   logic signed [      DIFF_W-1:0] first_diff_5;
 
   // Cycle slips, sine-BOC tests and recovery
-  logic                           slip_big_q           [           2:4];
+  logic signed [       ANGLE_W:0] slip_diff_4;
+  logic signed [     ANGLE_W-1:0] slip_old_4;
+  logic signed [     ANGLE_W-1:0] slip_avg_q           [          5:13];
+  logic        [       ANGLE_W:0] slip_abs_5;
+  logic                           slip_dump_q          [          6:15];
   logic        [NUM_CHANNELS-1:0] slip_q;
+  logic                           settling_13;
+  logic                           floor_ok_13;
+  logic                           rec_returning_4;
   logic                           reseed_5;
   logic                           reseed_4;
   logic                           lock_before_q        [          5:13];
@@ -139,6 +150,8 @@ module spt_mon
   logic        [       CN0_W-1:0] cn0_15;
   logic                           sat_15;
   logic                           side_peak_15;
+  logic                           boc_14;
+  logic                           boc_answer_15;
 
   // State and its updates
   lock_state_t                    locks_q              [          4:13];
@@ -215,7 +228,22 @@ module spt_mon
     lock_on_q[1]    <= mon.req_lock_on;
     lock_off_q[1]   <= mon.req_lock_off;
     pli_thr_q[1]    <= mon.req_pli_thr;
-    slip_thr_1      <= mon.req_slip_thr;
+    slip_thr_q[1]   <= mon.req_slip_thr;
+    slip_shift_q[1] <= mon.req_slip_shift;
+    phase_error_q[1] <= mon.req_phase_error;
+    cn0_floor_q[1]  <= mon.req_boc_cfg.cn0_floor;
+    for (int s = 2; s <= 5; s++) begin
+      slip_thr_q[s] <= slip_thr_q[s-1];
+    end
+    for (int s = 2; s <= 4; s++) begin
+      slip_shift_q[s] <= slip_shift_q[s-1];
+    end
+    for (int s = 2; s <= 3; s++) begin
+      phase_error_q[s] <= phase_error_q[s-1];
+    end
+    for (int s = 2; s <= 13; s++) begin
+      cn0_floor_q[s] <= cn0_floor_q[s-1];
+    end
     cn0_offset_q[1] <= mon.req_cn0_offset;
     for (int s = 2; s <= MARKER_STAGE; s++) begin
       marker_q[s] <= marker_q[s-1];
@@ -261,11 +289,30 @@ module spt_mon
       .square(power_3)
   );
 
-  // A dump slips when carrier lock was set and |pe| >= SLIP_THR << 8
+  // sa = sa + ((pe - sa) >>> SLIP_SHIFT) after a dump with carrier lock before it, else 0.
+  // The sum lies between sa and pe, so it is formed in the width of sa.
   always_ff @(posedge clk) begin
-    slip_big_q[2] <= error_abs_1 >= {1'b0, slip_thr_1, 8'b0};
-    slip_big_q[3] <= slip_big_q[2];
-    slip_big_q[4] <= slip_big_q[3];
+    slip_diff_4 <= (ANGLE_W + 1)'(phase_error_q[3]) - (ANGLE_W + 1)'(ram_rdata.slip_avg);
+    slip_old_4  <= ram_rdata.slip_avg;
+    if (first_q[4] || !locks_q[4].carrier_lock) begin
+      slip_avg_q[5] <= '0;
+    end else begin
+      slip_avg_q[5] <= slip_old_4 + ANGLE_W'(slip_diff_4 >>> slip_shift_q[4]);
+    end
+    for (int s = 6; s <= 13; s++) begin
+      slip_avg_q[s] <= slip_avg_q[s-1];
+    end
+  end
+
+  // A dump slips when carrier lock was set before it and |sa| >= SLIP_THR << 8 after it
+  assign slip_abs_5 = slip_avg_q[5][ANGLE_W-1] ? -(ANGLE_W + 1)'(slip_avg_q[5])
+                                               : (ANGLE_W + 1)'(slip_avg_q[5]);
+
+  always_ff @(posedge clk) begin
+    slip_dump_q[6] <= locks_q[5].carrier_lock && (slip_abs_5 >= {1'b0, slip_thr_q[5], 8'b0});
+    for (int s = 7; s <= 15; s++) begin
+      slip_dump_q[s] <= slip_dump_q[s-1];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -507,9 +554,14 @@ module spt_mon
     end
   end
 
-  // Report code lock only while both sine-BOC tests are clean and no recovery runs.
-  // A dump that starts a recovery has already lost reported lock, so the phase before it is enough.
-  assign clean_13 = energy_clean_13 && side_clean_13;
+  // C/N0 at or above CN0_FLOOR << 8, decided on the scaled sum ahead of the clamp
+  assign floor_ok_13 = (cn0_floor_q[13] == '0)
+                    || (cn0_valid_q[13] && (q_scaled_13 >= $signed({3'b0, cn0_floor_q[13], 16'b0})));
+
+  // Report code lock only while both sine-BOC tests are clean and settled, C/N0 is at or above
+  // the floor and no recovery runs. A dump that starts a recovery has already lost reported
+  // lock, so the phase before it is enough.
+  assign clean_13 = energy_clean_13 && side_clean_13 && floor_ok_13;
   assign reported_13 = locks_q[13].code_lock && (!boc_q[13] || (clean_13 && !rec_recovering_13));
 
   always_ff @(posedge clk) begin
@@ -527,7 +579,8 @@ module spt_mon
         cn0: cn0_next,
         sat: state_sat_q[13],
         reported: reported_13,
-        side_peak: boc_q[13] && !clean_13
+        side_peak: boc_q[13] && !clean_13,
+        slip_avg: slip_avg_q[13]
     };
     reported_15 <= state_14.reported;
     lock_rise_14 <= reported_13 && !reported_before_q[13];
@@ -536,6 +589,8 @@ module spt_mon
     cn0_15 <= state_14.cn0;
     sat_15 <= state_14.sat;
     side_peak_15 <= state_14.side_peak;
+    boc_14 <= boc_q[13];
+    boc_answer_15 <= boc_14;
   end
 
   // Sticky slip flags, set by dumps and taken by markers
@@ -545,8 +600,9 @@ module spt_mon
     end else begin
       if (valid_q[MARKER_STAGE-1] && marker_q[MARKER_STAGE]) begin
         slip_q[channel_q[MARKER_STAGE]] <= 1'b0;
-      end else if (valid_q[MARKER_STAGE-1] && slip_big_q[4] && locks_q[4].carrier_lock) begin
-        slip_q[channel_q[MARKER_STAGE]] <= 1'b1;
+      end
+      if (valid_q[5] && slip_dump_q[6]) begin
+        slip_q[channel_q[6]] <= 1'b1;
       end
     end
   end
@@ -571,24 +627,27 @@ module spt_mon
       .req_valid       (mon.req_valid && !mon.req_marker),
       .req_channel     (mon.req_channel),
       .req_first       (mon.req_first),
-      .req_mag         (mon.req_mag),
       .req_energy_early(mon.req_energy_early),
       .req_energy_late (mon.req_energy_late),
-      .req_side        (mon.req_side),
+      .req_side_early  (mon.req_side_early),
+      .req_side_late   (mon.req_side_late),
+      .req_floor       (mon.req_floor),
       .req_avg_shift   (mon.req_avg_shift),
       .req_lock_on     (mon.req_lock_on),
       .req_lock_off    (mon.req_lock_off),
+      .req_settle      (mon.req_boc_cfg.settle),
       .req_energy_thr  (mon.req_boc_cfg.energy_thr),
       .req_wd_thr      (mon.req_boc_cfg.wd_thr),
       .req_wd_limit    (mon.req_boc_cfg.wd_limit),
       .recovering_2    (rec_recovering_2),
-      .returning_12    (rec_returning_12),
+      .returning_4     (rec_returning_4),
       .power_avg_8     (pp_8),
       .energy_5        (energy_5),
       .energy_clean_13 (energy_clean_13),
       .energy_trip_13  (energy_trip_13),
       .side_clean_13   (side_clean_13),
-      .side_trip_13    (side_trip_13)
+      .side_trip_13    (side_trip_13),
+      .settling_13     (settling_13)
   );
 
   spt_mon_rec #(
@@ -608,8 +667,10 @@ module spt_mon
       .reported_13    (reported_13),
       .energy_trip_13 (energy_trip_13),
       .side_trip_13   (side_trip_13),
+      .settling_13    (settling_13),
       .recovering_2   (rec_recovering_2),
       .recovering_13  (rec_recovering_13),
+      .returning_4    (rec_returning_4),
       .returning_12   (rec_returning_12),
       .reseed_4       (reseed_4),
       .hold_15        (rec_hold_15),
@@ -636,8 +697,9 @@ module spt_mon
     mon.rsp_carrier_lock = dump_answer ? carrier_lock_15 : locks_q[MARKER_STAGE].carrier_lock;
     mon.rsp_cn0 = dump_answer ? cn0_15 : cn0_4;
     mon.rsp_sat = dump_answer ? sat_15 : state_sat_q[MARKER_STAGE];
-    mon.rsp_side_peak = dump_answer ? side_peak_15 : side_peak_4;
-    mon.rsp_slip = slip_q[channel_q[MARKER_STAGE]];
+    mon.rsp_side_peak = dump_answer ? side_peak_15 || rec_recovery_15
+                                    : side_peak_4 || (marker_recovery && !first_q[MARKER_STAGE]);
+    mon.rsp_slip = dump_answer ? slip_dump_q[15] : slip_q[channel_q[MARKER_STAGE]];
     mon.rsp_recovery = dump_answer ? rec_recovery_15 : marker_recovery && !first_q[MARKER_STAGE];
     mon.rsp_hold = rec_hold_15;
     mon.rsp_step = rec_step_15;
@@ -658,7 +720,8 @@ module spt_mon
           cn0: cn0_4,
           sat: 1'b0,
           reported: reported_4,
-          side_peak: side_peak_4
+          side_peak: side_peak_4,
+          slip_avg: slip_old_4
       };
       ram_addr = marker_write ? channel_q[MARKER_STAGE] : channel_q[READ_STAGE];
     end

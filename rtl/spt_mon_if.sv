@@ -20,7 +20,8 @@ interface spt_mon_if
   logic        [        MAG_W-1:0] req_mag;
   logic        [        MAG_W-1:0] req_energy_early;
   logic        [        MAG_W-1:0] req_energy_late;
-  logic        [        MAG_W-1:0] req_side;
+  logic        [        MAG_W-1:0] req_side_early;
+  logic        [        MAG_W-1:0] req_side_late;
   logic signed [      ANGLE_W-1:0] req_phase_error;
   logic        [      NSAMP_W-1:0] req_nsamp;
   logic        [NOISE_FLOOR_W-1:0] req_floor;
@@ -28,6 +29,7 @@ interface spt_mon_if
   logic                            req_sat;
   logic        [              7:0] req_sig_thr;
   logic        [              3:0] req_avg_shift;
+  logic        [              3:0] req_slip_shift;
   logic        [              7:0] req_lock_on;
   logic        [              7:0] req_lock_off;
   logic        [             15:0] req_pli_thr;
@@ -64,7 +66,8 @@ interface spt_mon_if
       output req_mag,
       output req_energy_early,
       output req_energy_late,
-      output req_side,
+      output req_side_early,
+      output req_side_late,
       output req_phase_error,
       output req_nsamp,
       output req_floor,
@@ -72,6 +75,7 @@ interface spt_mon_if
       output req_sat,
       output req_sig_thr,
       output req_avg_shift,
+      output req_slip_shift,
       output req_lock_on,
       output req_lock_off,
       output req_pli_thr,
@@ -105,7 +109,8 @@ interface spt_mon_if
       input req_mag,
       input req_energy_early,
       input req_energy_late,
-      input req_side,
+      input req_side_early,
+      input req_side_late,
       input req_phase_error,
       input req_nsamp,
       input req_floor,
@@ -113,6 +118,7 @@ interface spt_mon_if
       input req_sat,
       input req_sig_thr,
       input req_avg_shift,
+      input req_slip_shift,
       input req_lock_on,
       input req_lock_off,
       input req_pli_thr,

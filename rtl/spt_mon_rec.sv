@@ -24,12 +24,14 @@ module spt_mon_rec
     input logic                reported_13,
     input logic                energy_trip_13,
     input logic                side_trip_13,
+    input logic                settling_13,
 
     // Recovery running before the dump, early for the watchdog and late for reported lock
     output logic recovering_2,
     output logic recovering_13,
 
-    // Dump skipped after the second return step, which restarts code lock
+    // Dump skipped after the second return step, which restarts code lock and the tests
+    output logic returning_4,
     output logic returning_12,
 
     // Reseed of the prompt average at the first dwell dump
@@ -162,6 +164,8 @@ module spt_mon_rec
   logic                           code_lock_14;
   logic                           reported_14;
   logic                           trip_14;
+  logic                           settling_14;
+  logic                           lost_14;
 
   // Decision
   rec_state_t                     next;
@@ -237,8 +241,10 @@ module spt_mon_rec
   assign recovering_13 = recovering_q[13];
 
   // Flag the dump that follows the second step of a return, also the return of a failed sweep
+  assign returning_4 = boc_q[4] && (state_q[4].phase == PH_MOVE_SKIP2);
+
   always_ff @(posedge clk) begin
-    returning_q[5] <= boc_q[4] && (state_q[4].phase == PH_MOVE_SKIP2);
+    returning_q[5] <= returning_4;
     for (int s = 6; s <= 12; s++) begin
       returning_q[s] <= returning_q[s-1];
     end
@@ -340,7 +346,11 @@ module spt_mon_rec
     code_lock_14   <= code_lock_13;
     reported_14    <= reported_13;
     trip_14        <= energy_trip_13 || side_trip_13;
+    settling_14    <= settling_13;
   end
+
+  // Code lock is lost when the absence count clears it, which starts no recovery while settling
+  assign lost_14 = lock_before_14 && !code_lock_14 && !settling_14;
 
   // Step the sequence by one dump
   always_comb begin
@@ -360,7 +370,7 @@ module spt_mon_rec
           end
         end
         if ((state_late.wait_armed && !reported_14 && wait_over_q[DECIDE])
-            || (lock_before_14 && !code_lock_14) || trip_14) begin
+            || lost_14 || trip_14) begin
           next.phase        = PH_STEP_SKIP;
           next.wait_armed   = 1'b0;
           next.offset_index = '0;

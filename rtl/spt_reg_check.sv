@@ -15,6 +15,8 @@ module spt_reg_check
     input logic        [ 7:0] kappa_track,
     input logic        [15:0] rec_step,
     input logic        [ 7:0] rec_count,
+    input logic        [ 3:0] avg_shift,
+    input logic        [ 7:0] settle,
 
     // The channel's running configuration
     input logic        sel_running,
@@ -60,6 +62,7 @@ module spt_reg_check
   localparam int unsigned SWEEP_W = COUNT_W + STEP_W;
   localparam int unsigned SWEEP_TOP_W = SWEEP_W - STEP_SHIFT;
   localparam int unsigned SWEEP_CHIPS = 3;
+  localparam int unsigned SWEEP_CHIPS_MAX = 4;
   localparam int unsigned PULL_SPAN_W = M_W + STEP_W;
   localparam int unsigned NUM_PULL_CHUNKS = 2;
   localparam int unsigned PULL_CHUNK_W = PULL_SPAN_W / NUM_PULL_CHUNKS;
@@ -98,6 +101,7 @@ module spt_reg_check
   logic [    SWEEP_TOP_W-1:0] sweep_top_q;
   logic                       no_offsets_q;
   logic                       short_sweep_q;
+  logic                       bad_settle_q;
   logic                       bad_recovery_q;
   logic                       bad_config_b;
   logic                       bad_config_c_q;
@@ -110,8 +114,9 @@ module spt_reg_check
   assign kappa[0] = kappa_pull;
   assign kappa[1] = kappa_track;
 
-  // Check the fields, first stage
+  // Check the fields, first stage, with a sine-BOC SETTLE below 2^AVG_SHIFT refused
   always_ff @(posedge clk) begin
+    bad_settle_q <= fixed.boc && ((settle >> avg_shift) == '0);
     bad_field_q <= (fixed.boc && (fixed.boc_m[0] || (fixed.boc_m < 4'd2)
                                   || (fixed.boc_m > 4'd12)))
                 || (fixed.code_len == '0) || (fixed.code_len > CODE_LEN_MAX)
@@ -138,7 +143,7 @@ module spt_reg_check
   // The mode, spacing and kappa words are read more than 20 cycles before the decision, so this
   // pipeline may run deeper than the six check cycles.
   always_ff @(posedge clk) begin
-    bad_field_b_q <= bad_field_q || bad_running_q;
+    bad_field_b_q <= bad_field_q || bad_running_q || bad_settle_q;
     bad_epochs_q <= epoch_product_q != EPOCH_PRODUCT_W'(fixed.code_len);
     boc_b_q <= boc_a_q;
     boc_c_q <= boc_b_q;
@@ -179,7 +184,8 @@ module spt_reg_check
       pull_product_q[chunk] <= PULL_PRODUCT_W'(pull_part_q[chunk][0])
                              + (PULL_PRODUCT_W'(pull_part_q[chunk][1]) << PART_W);
     end
-    short_sweep_q  <= no_offsets_q || (sweep_top_q < SWEEP_TOP_W'(SWEEP_CHIPS));
+    short_sweep_q  <= no_offsets_q || (sweep_top_q < SWEEP_TOP_W'(SWEEP_CHIPS))
+                   || (sweep_top_q >= SWEEP_TOP_W'(SWEEP_CHIPS_MAX));
     bad_recovery_q <= short_sweep_q || (pull_top >= PULL_TOP_W'(limit_b_q[KAPPA_PULL]));
   end
 

@@ -110,6 +110,8 @@ module spt_reg_cmd
   logic        [      KAPPA_W-1:0] kappa_q        [NUM_KAPPA];
   logic        [       STEP_W-1:0] rec_step_q;
   logic        [      COUNT_W-1:0] rec_count_q;
+  logic        [              3:0] avg_shift_q;
+  logic        [              7:0] settle_q;
   logic        [             31:0] ho_start_q;
   logic        [  CODE_CHIP_W-1:0] ho_chip_q;
   logic        [  CODE_CHIP_W-1:0] ho_echip_q;
@@ -179,6 +181,8 @@ module spt_reg_cmd
           fixed_q.sec_len <= rd_data[27:16];
         end
         WORD_SPACING: spacing_q <= rd_data[31:0];
+        WORD_MON0: avg_shift_q <= rd_data[11:8];
+        WORD_MON1: settle_q <= rd_data[31:24];
         WORD_KAPPA: begin
           kappa_q[0] <= rd_data[7:0];
           kappa_q[1] <= rd_data[15:8];
@@ -220,6 +224,8 @@ module spt_reg_cmd
       .kappa_track (kappa_q[1]),
       .rec_step    (rec_step_q),
       .rec_count   (rec_count_q),
+      .avg_shift   (avg_shift_q),
+      .settle      (settle_q),
       .sel_running (sel_running),
       .sel_fixed   (sel_fixed),
       .ho_start    (ho_start_q),

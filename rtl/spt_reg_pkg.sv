@@ -48,10 +48,11 @@ package spt_reg_pkg;
   localparam int unsigned GLB_RECORD_DROPS = 'h040;
   localparam int unsigned GLB_REFUSAL = 'h044;
 
-  // Release 1.0, major number in the upper half
+  // Release 1.1
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
-  localparam logic [15:0] VERSION_MINOR = 16'd0;
-  localparam logic [31:0] DESIGN_VERSION = {VERSION_MAJOR, VERSION_MINOR};
+  localparam logic [7:0] VERSION_MINOR = 8'd1;
+  localparam logic [7:0] VERSION_PATCH = 8'd0;
+  localparam logic [31:0] DESIGN_VERSION = {VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
   localparam int unsigned MIN_MEAS_PERIOD = BLOCK_SAMPLES;
 
   // Register fields
@@ -70,6 +71,8 @@ package spt_reg_pkg;
   localparam logic [CHAN_WORD_W-1:0] WORD_INTEG = CHAN_WORD_W'(CH_INTEG >> 2);
   localparam logic [CHAN_WORD_W-1:0] WORD_SPACING = CHAN_WORD_W'(CH_SPACING >> 2);
   localparam logic [CHAN_WORD_W-1:0] WORD_KAPPA = CHAN_WORD_W'(CH_KAPPA >> 2);
+  localparam logic [CHAN_WORD_W-1:0] WORD_MON0 = CHAN_WORD_W'(CH_MON0 >> 2);
+  localparam logic [CHAN_WORD_W-1:0] WORD_MON1 = CHAN_WORD_W'(CH_MON1 >> 2);
   localparam logic [CHAN_WORD_W-1:0] WORD_LAST_CFG = CHAN_WORD_W'(CFG_WORDS - 1);
   localparam logic [CHAN_WORD_W-1:0] WORD_LOCK_STATUS = CHAN_WORD_W'(CH_LOCK_STATUS >> 2);
   localparam logic [CHAN_WORD_W-1:0] WORD_HO_START = CHAN_WORD_W'(CH_HO_START >> 2);

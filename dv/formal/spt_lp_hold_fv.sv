@@ -17,6 +17,7 @@ module spt_lp_hold_fv
     input logic dump_chan,
     input logic dump_lock,
     input logic dump_side_peak,
+    input logic dump_slip,
 
     input logic sess_valid,
     input logic sess_chan,
@@ -32,6 +33,7 @@ module spt_lp_hold_fv
   logic                         marker_boc;
   logic      [             7:0] marker_window;
   logic                         dump_valid;
+  logic                         dump_side_boc;
   logic      [   CHANNEL_W-1:0] dump_channel;
   logic      [   CHANNEL_W-1:0] sess_channel;
   logic                         out_valid;
@@ -56,11 +58,13 @@ module spt_lp_hold_fv
     marker_rec.code_rate[0]          = marker_lanes[3];
     marker_rec.flags[FLAG_CODE_LOCK] = marker_lanes[4];
     marker_rec.flags[FLAG_SIDE_PEAK] = marker_lanes[5];
+    marker_rec.flags[FLAG_CYCLE_SLIP] = marker_lanes[0] ^ marker_lanes[5];
   end
 
   assign marker_boc    = channel_boc[marker_rec.channel[0]];
   assign marker_window = {6'd0, marker_window_low};
-  assign dump_valid    = dump_in_valid && channel_boc[dump_chan];
+  assign dump_valid    = dump_in_valid;
+  assign dump_side_boc = dump_side_peak && channel_boc[dump_chan];
   assign dump_channel  = CHANNEL_W'(dump_chan);
   assign sess_channel  = CHANNEL_W'(sess_chan);
 
@@ -76,7 +80,8 @@ module spt_lp_hold_fv
       .dump_valid    (dump_valid),
       .dump_channel  (dump_channel),
       .dump_lock     (dump_lock),
-      .dump_side_peak(dump_side_peak),
+      .dump_side_peak(dump_side_boc),
+      .dump_slip     (dump_slip),
       .sess_valid    (sess_valid),
       .sess_channel  (sess_channel),
       .out_valid     (out_valid),
@@ -96,7 +101,8 @@ module spt_lp_hold_fv
       .dump_valid    (dump_valid),
       .dump_channel  (dump_channel),
       .dump_lock     (dump_lock),
-      .dump_side_peak(dump_side_peak),
+      .dump_side_peak(dump_side_boc),
+      .dump_slip     (dump_slip),
       .sess_valid    (sess_valid),
       .sess_channel  (sess_channel),
       .out_valid     (out_valid),
@@ -196,7 +202,9 @@ module spt_lp_hold_fv
                 && (u_dut.left_q[followed_channel] == u_props.left_q)
                 && (u_dut.seen_q[followed_channel] == u_props.seen_q)
                 && (u_dut.lock_q[followed_channel] == u_props.lock_q)
-                && (u_dut.side_q[followed_channel] == u_props.side_q);
+                && (u_dut.side_q[followed_channel] == u_props.side_q)
+                && (u_dut.slip_q[followed_channel] == u_props.slip_q)
+                && (u_dut.boc_q[followed_channel] == u_props.boc_q);
 
   always_comb begin
     place_ok = 1'b0;
@@ -204,7 +212,9 @@ module spt_lp_hold_fv
       if (found_place == 3'(RAM_PLACE)) begin
         place_ok = u_props.held_q ? (u_dut.held_q[followed_channel] && held_ok)
                  : (u_dut.pending_q[followed_channel] && (held_rec == u_props.followed_q)
-                    && (pending_lock == u_props.lock_out_q) && u_props.side_out_q);
+                    && (pending_lock == u_props.lock_out_q)
+                    && (u_dut.boc_q[followed_channel] == u_props.side_out_q)
+                    && (u_dut.slip_q[followed_channel] == u_props.slip_out_q));
       end else begin
         place_ok = !u_props.held_q && (place_rec[found_place] == u_props.expected);
       end

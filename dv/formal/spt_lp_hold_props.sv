@@ -19,6 +19,7 @@ module spt_lp_hold_props
     input logic [CHANNEL_W-1:0] dump_channel,
     input logic                 dump_lock,
     input logic                 dump_side_peak,
+    input logic                 dump_slip,
 
     input logic                 sess_valid,
     input logic [CHANNEL_W-1:0] sess_channel,
@@ -44,9 +45,12 @@ module spt_lp_hold_props
   logic                      seen_q;
   logic                      lock_q;
   logic                      side_q;
+  logic                      slip_q;
+  logic                      boc_q;
   logic                      released_q;
   logic                      lock_out_q;
   logic                      side_out_q;
+  logic                      slip_out_q;
   logic      [   OWED_W-1:0] ahead_q;
   logic      [   WAIT_W-1:0] wait_q;
   logic      [    GAP_W-1:0] gap_q;
@@ -99,8 +103,8 @@ module spt_lp_hold_props
       wait_q     <= '0;
     end else if (start) begin
       follow_q <= 1'b1;
-      held_q <= marker_boc && (marker_window != '0);
-      released_q <= !(marker_boc && (marker_window != '0));
+      held_q <= marker_window != '0;
+      released_q <= marker_window == '0;
       ahead_q    <= owed_q[marker_rec.channel] - OWED_W'(out_valid && (out_rec.channel == marker_rec.channel));
       wait_q <= '0;
     end else if (follow_q) begin
@@ -128,21 +132,27 @@ module spt_lp_hold_props
       seen_q     <= 1'b0;
       lock_q     <= 1'b1;
       side_q     <= 1'b0;
+      slip_q     <= 1'b0;
+      boc_q      <= marker_boc;
       lock_out_q <= marker_rec.flags[FLAG_CODE_LOCK];
       side_out_q <= marker_rec.flags[FLAG_SIDE_PEAK];
+      slip_out_q <= 1'b0;
     end else if (held_q) begin
       if (own_dump) begin
         left_q <= left_q - 1'b1;
         seen_q <= 1'b1;
         lock_q <= lock_q && dump_lock;
         side_q <= side_q || dump_side_peak;
+        slip_q <= slip_q || dump_slip;
       end
       if (window_done) begin
         lock_out_q <= lock_q && dump_lock;
         side_out_q <= side_q || dump_side_peak;
+        slip_out_q <= slip_q || dump_slip;
       end else if (early) begin
         lock_out_q <= lock_early;
-        side_out_q <= 1'b1;
+        side_out_q <= boc_q;
+        slip_out_q <= slip_q;
       end
     end
   end
@@ -152,6 +162,7 @@ module spt_lp_hold_props
     expected                       = followed_q;
     expected.flags[FLAG_CODE_LOCK] = lock_out_q;
     expected.flags[FLAG_SIDE_PEAK] = side_out_q;
+    expected.flags[FLAG_CYCLE_SLIP] = followed_q.flags[FLAG_CYCLE_SLIP] || slip_out_q;
   end
 
   assign match = released_q && (out_rec == expected);
@@ -205,7 +216,7 @@ module spt_lp_hold_props
   // Count what was checked
   always @(posedge clk) begin
     if (start) begin
-      was_held_q  <= marker_boc && (marker_window != '0);
+      was_held_q  <= marker_window != '0;
       was_early_q <= 1'b0;
     end else if (follow_q && early) begin
       was_early_q <= 1'b1;

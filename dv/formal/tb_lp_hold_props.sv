@@ -21,6 +21,7 @@ module tb_lp_hold_props;
   logic      [   CHANNEL_W-1:0] dump_channel;
   logic                         dump_lock;
   logic                         dump_side_peak;
+  logic                         dump_slip;
   logic                         sess_valid;
   logic      [   CHANNEL_W-1:0] sess_channel;
   logic                         out_valid;
@@ -44,6 +45,7 @@ module tb_lp_hold_props;
       .dump_channel  (dump_channel),
       .dump_lock     (dump_lock),
       .dump_side_peak(dump_side_peak),
+      .dump_slip     (dump_slip),
       .sess_valid    (sess_valid),
       .sess_channel  (sess_channel),
       .out_valid     (out_valid),
@@ -65,6 +67,7 @@ module tb_lp_hold_props;
       .dump_channel  (dump_channel),
       .dump_lock     (dump_lock),
       .dump_side_peak(dump_side_peak),
+      .dump_slip     (dump_slip),
       .sess_valid    (sess_valid),
       .sess_channel  (sess_channel),
       .out_valid     (out_valid),
@@ -92,6 +95,7 @@ module tb_lp_hold_props;
     dump_channel   = '0;
     dump_lock      = 1'b0;
     dump_side_peak = 1'b0;
+    dump_slip      = 1'b0;
     sess_valid     = 1'b0;
     sess_channel   = '0;
     pick           = 1'b0;
@@ -118,7 +122,7 @@ module tb_lp_hold_props;
         if ($urandom_range(0, 2) == 0) begin
           marker_valid = 1'b1;
         end else begin
-          dump_valid = channel_boc[channel];
+          dump_valid = 1'b1;
         end
       end
       marker_rec = random_rec(channel);
@@ -126,7 +130,8 @@ module tb_lp_hold_props;
       marker_window = 8'($urandom_range(0, 3));
       dump_channel = CHANNEL_W'(channel);
       dump_lock = $urandom_range(0, 3) != 0;
-      dump_side_peak = $urandom_range(0, 3) == 0;
+      dump_side_peak = channel_boc[channel] && ($urandom_range(0, 3) == 0);
+      dump_slip = $urandom_range(0, 7) == 0;
       sess_channel = CHANNEL_W'($urandom_range(0, NUM_CHANNELS - 1));
       sess_valid = ($urandom_range(0, 99) < 2) &&
           !(marker_valid && (sess_channel == marker_rec.channel)) &&

@@ -187,7 +187,7 @@ module tb_gate_reset #(
 
     // Read registers with reset values of the specification
     build_word = 32'(NUM_ENGINES) | (32'(VEVL_ENABLE) << 8) | (32'(SECONDARY_ENABLE) << 9);
-    read_register(20'h00000, 32'h0001_0000, "VERSION");
+    read_register(20'h00000, 32'h0001_0100, "VERSION");
     read_register(20'h00004, build_word, "BUILD");
     read_register(20'h00008, 32'h0, "CONTROL");
     read_register(20'h00010, 32'h0, "SAMPLE_COUNT_LO");

@@ -12,7 +12,7 @@ bind spt_lp_hold spt_lp_hold_chk #(
     .deferred(defer_q != DEFER_NONE),
     .marker_valid(marker_valid),
     .dump_valid(dump_valid),
-    .marker_boc(marker_boc),
+    .marker_kept(marker_keep),
     .marker_index(marker_index),
     .marker_sample(marker_rec.sample),
     .push_index(ADDR_W'(push_rec.channel)),

@@ -18,7 +18,7 @@ module spt_lp_hold_chk
     // accepted markers, pushed records and what each channel keeps
     input logic                            marker_valid,
     input logic                            dump_valid,
-    input logic                            marker_boc,
+    input logic                            marker_kept,
     input logic [$clog2(NUM_CHANNELS)-1:0] marker_index,
     input logic [        SAMPLE_TAG_W-1:0] marker_sample,
     input logic [$clog2(NUM_CHANNELS)-1:0] push_index,
@@ -35,9 +35,9 @@ module spt_lp_hold_chk
   logic [SAMPLE_TAG_W-1:0] oldest_q[NUM_CHANNELS];
   logic [SAMPLE_TAG_W-1:0] newest_q[NUM_CHANNELS];
 
-  // A BPSK-R record is sent at once, behind any record its channel still kept
+  // A record with no window is sent at once, behind any record its channel still kept
   a_marker_output :
-  assert property (@(posedge clk) disable iff (!rst_n) marker_valid && !marker_boc |=> push);
+  assert property (@(posedge clk) disable iff (!rst_n) marker_valid && !marker_kept |=> push);
 
   // The record queue never overflows, and deferred work never meets a retirement at the RAM port
   a_hold_room :
