@@ -50,10 +50,14 @@ module spt_mon_pcf
   localparam int unsigned DIFF_W = ENERGY_W + 1;
   localparam int unsigned SIDE_DIFF_W = SQUARE_W + 1;
   localparam int unsigned FACTOR_W = 11;
+  localparam int unsigned FACTOR_LOW_W = 6;
+  localparam int unsigned FACTOR_HIGH_W = FACTOR_W - FACTOR_LOW_W;
   localparam int unsigned POWER_PART_W = 15;
   localparam int unsigned NUM_PARTS = SQUARE_W / POWER_PART_W;
-  localparam int unsigned PRODUCT_PART_W = POWER_PART_W + FACTOR_W;
-  localparam int unsigned GAP_W = 2 * POWER_PART_W - PRODUCT_PART_W;
+  localparam int unsigned LOW_PRODUCT_W = POWER_PART_W + FACTOR_LOW_W;
+  localparam int unsigned HIGH_PRODUCT_W = POWER_PART_W + FACTOR_HIGH_W;
+  localparam int unsigned LOW_GAP_W = 2 * POWER_PART_W - LOW_PRODUCT_W;
+  localparam int unsigned HIGH_GAP_W = 2 * POWER_PART_W - HIGH_PRODUCT_W;
   localparam int unsigned THR_W = 72;
   localparam int unsigned CMP_SPLIT = 36;
   localparam int unsigned COUNT_W = 8;
@@ -98,6 +102,16 @@ module spt_mon_pcf
     };
   endfunction
 
+  // Carry-save sum of four threshold-wide values, so that one adder takes them as two
+  function automatic logic [1:0][THR_W-1:0] compress(input logic [3:0][THR_W-1:0] x);
+    logic [THR_W-1:0] sum_first;
+    logic [THR_W-1:0] carry_first;
+    sum_first = x[0] ^ x[1] ^ x[2];
+    carry_first = ((x[0] & x[1]) | (x[0] & x[2]) | (x[1] & x[2])) << 1;
+    compress[0] = sum_first ^ carry_first ^ x[3];
+    compress[1] = ((sum_first & carry_first) | (sum_first & x[3]) | (carry_first & x[3])) << 1;
+  endfunction
+
   function automatic logic above(input compare_t c);
     return c.above_high || (c.equal_high && c.above_low);
   endfunction
@@ -136,7 +150,8 @@ module spt_mon_pcf
   logic        [                  7:0] lock_off_q        [          1:12];
   logic        [                  7:0] wd_limit_q        [          1:12];
   logic        [                  7:0] settle_cfg_q      [           1:4];
-  logic        [         FACTOR_W-1:0] factor_q          [   1:8] [NUM_THR];
+  logic        [         FACTOR_W-1:0] factor_q          [   1:7] [NUM_THR];
+  logic        [         FACTOR_W-1:0] factor_8          [NUM_THR] [NUM_PARTS];
   logic                                recovering_q      [          3:12];
   logic                                returning_q       [          5:12];
   pcf_state_t                          ram_rdata;
@@ -174,7 +189,10 @@ module spt_mon_pcf
   logic        [         SQUARE_W-1:0] power_q           [          9:12];
 
   // Thresholds and the tests
-  logic        [   PRODUCT_PART_W-1:0] thr_part_9        [NUM_THR] [NUM_PARTS];
+  logic        [    LOW_PRODUCT_W-1:0] thr_low_9         [NUM_THR] [NUM_PARTS];
+  logic        [   HIGH_PRODUCT_W-1:0] thr_high_9        [NUM_THR] [NUM_PARTS];
+  logic        [            THR_W-1:0] thr_sum_9         [NUM_THR];
+  logic        [            THR_W-1:0] thr_carry_9       [NUM_THR];
   logic        [            THR_W-1:0] thr_11            [NUM_THR];
   compare_t                            energy_bad_12;
   compare_t                            energy_good_12;
@@ -233,8 +251,18 @@ module spt_mon_pcf
       lock_off_q[s] <= lock_off_q[s-1];
       wd_limit_q[s] <= wd_limit_q[s-1];
     end
-    for (int s = 2; s <= 8; s++) begin
+    for (int s = 2; s <= 7; s++) begin
       factor_q[s] <= factor_q[s-1];
+    end
+  end
+
+  // Copy the factors for each part of pp. One copy drove every part's multiplier, and its
+  // fan-out cost more than 1 ns before the products.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_THR; k++) begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        factor_8[k][p] <= factor_q[7][k];
+      end
     end
   end
 
@@ -429,25 +457,41 @@ module spt_mon_pcf
     end
   end
 
-  // Threshold products in 15-bit parts of pp. The +3 of the watchdog's good edge rides in the
-  // lowest part, whose product leaves room for it.
+  // Threshold products in 15-bit parts of pp, each split at bit 6 of the factor. The +3 of the
+  // watchdog's good edge rides in the lowest part, whose product leaves room for it.
   always_ff @(posedge clk) begin
     for (int k = 0; k < NUM_THR; k++) begin
       for (int p = 0; p < NUM_PARTS; p++) begin
-        thr_part_9[k][p] <= PRODUCT_PART_W'(factor_q[8][k])
-                          * PRODUCT_PART_W'(power_avg_8[p*POWER_PART_W+:POWER_PART_W])
-                          + PRODUCT_PART_W'((k == THR_SIDE_GOOD) && (p == 0) ? 3 : 0);
+        thr_low_9[k][p] <= LOW_PRODUCT_W'(factor_8[k][p][FACTOR_LOW_W-1:0])
+                         * LOW_PRODUCT_W'(power_avg_8[p*POWER_PART_W+:POWER_PART_W])
+                         + LOW_PRODUCT_W'((k == THR_SIDE_GOOD) && (p == 0) ? 3 : 0);
+        thr_high_9[k][p] <= HIGH_PRODUCT_W'(factor_8[k][p][FACTOR_W-1:FACTOR_LOW_W])
+                          * HIGH_PRODUCT_W'(power_avg_8[p*POWER_PART_W+:POWER_PART_W]);
       end
     end
   end
 
+  // Sum the eight products of each threshold
   for (genvar k = 0; k < NUM_THR; k++) begin : g_thr
+    logic [3:0][THR_W-1:0] terms;
+    logic [1:0][THR_W-1:0] pair;
+
+    assign terms[0] = THR_W'({thr_low_9[k][2], LOW_GAP_W'(0), thr_low_9[k][0]});
+    assign terms[1] = THR_W'({thr_low_9[k][3], LOW_GAP_W'(0), thr_low_9[k][1], POWER_PART_W'(0)});
+    assign terms[2] = THR_W'({thr_high_9[k][2], HIGH_GAP_W'(0), thr_high_9[k][0],
+                              FACTOR_LOW_W'(0)});
+    assign terms[3] = THR_W'({thr_high_9[k][3], HIGH_GAP_W'(0), thr_high_9[k][1],
+                              (POWER_PART_W + FACTOR_LOW_W)'(0)});
+    assign pair = compress(terms);
+    assign thr_sum_9[k] = pair[0];
+    assign thr_carry_9[k] = pair[1];
+
     spt_lp_add #(
         .WIDTH(THR_W)
     ) u_thr (
         .clk(clk),
-        .a  (THR_W'({thr_part_9[k][2], GAP_W'(0), thr_part_9[k][0]})),
-        .b  (THR_W'({thr_part_9[k][3], GAP_W'(0), thr_part_9[k][1], POWER_PART_W'(0)})),
+        .a  (thr_sum_9[k]),
+        .b  (thr_carry_9[k]),
         .sum(thr_11[k])
     );
   end

@@ -83,6 +83,7 @@ package spt_lp_tb_pkg;
     logic [31:0] kappa_word;
     logic [7:0]  sig_thr;
     logic [3:0]  avg_shift;
+    logic [3:0]  slip_shift;
     logic [7:0]  lock_on;
     logic [7:0]  lock_off;
     logic [15:0] pli_thr;
@@ -102,6 +103,7 @@ package spt_lp_tb_pkg;
     logic [7:0]  wait_dumps;
     logic [7:0]  lock_hold;
     logic [7:0]  ramp_hold;
+    logic [7:0]  cn0_floor;
 
     // Noise-bandwidth factor, 4096 for the white correlator noise of the stimulus
     logic [15:0] nbw;
@@ -132,6 +134,10 @@ package spt_lp_tb_pkg;
       slip_thr = 8'd255;
       {rec_step, rec_count, dwell, max_fail} = $urandom;
       {wait_dumps, lock_hold, ramp_hold} = 24'($urandom);
+
+      // Fields of sine-BOC only, which BPSK-R ignores, and the slip average
+      cn0_floor = chance(30) ? 8'($urandom) : 8'd0;
+      slip_shift = 4'($urandom);
       nbw = 16'd4096;
       mon3_upper = 16'h0;
       if (extreme) begin
@@ -175,11 +181,11 @@ package spt_lp_tb_pkg;
         CH_CODE_NOMINAL / 4: return code_nominal;
         CH_AID / 4: return aid_word;
         CH_KAPPA / 4: return kappa_word;
-        CH_MON0 / 4: return {lock_off, lock_on, 4'h0, avg_shift, sig_thr};
+        CH_MON0 / 4: return {lock_off, lock_on, slip_shift, avg_shift, sig_thr};
         CH_MON1 / 4: return mon1_upper | {16'h0, pli_thr};
         CFG_WORDS + MON_MON2 / 4: return {slip_thr, wd_limit, wd_thr, energy_thr};
         CFG_WORDS + MON_REC0 / 4: return {max_fail, dwell, rec_count, rec_step};
-        CFG_WORDS + MON_REC1 / 4: return {8'h0, ramp_hold, lock_hold, wait_dumps};
+        CFG_WORDS + MON_REC1 / 4: return {cn0_floor, ramp_hold, lock_hold, wait_dumps};
         LPW_MON3: return {mon3_upper, nbw};
         default: begin
           if (w >= CH_COEF_TRACK / 4 && w < CH_COEF_TRACK / 4 + NUM_COEF)
@@ -596,6 +602,7 @@ package spt_lp_tb_pkg;
         if (cycle - exp_rec_at[c][i] < longint'(race_cycles)) begin
           exp_rec_loose[c][i][FLAG_CODE_LOCK] = 1'b1;
           exp_rec_loose[c][i][FLAG_SIDE_PEAK] = 1'b1;
+          exp_rec_loose[c][i][FLAG_CYCLE_SLIP] = 1'b1;
         end
       end
       return dump_in_race;
@@ -678,6 +685,7 @@ package spt_lp_tb_pkg;
         if (race) begin
           loose[FLAG_CODE_LOCK] = 1'b1;
           loose[FLAG_SIDE_PEAK] = 1'b1;
+          loose[FLAG_CYCLE_SLIP] = 1'b1;
         end
         push_rec(mrec, loose);
         if (marker_in_race(int'(mrec.channel), mrec.sample)) exp_rec_opt[mrec.channel][$] = 1'b1;

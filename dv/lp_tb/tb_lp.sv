@@ -419,6 +419,9 @@ module tb_lp #(
       env.chan[c].bank[env.chan[c].gen[0]].lock_on = 8'd1;
       env.chan[c].bank[env.chan[c].gen[0]].lock_off = 8'd1;
       env.chan[c].bank[env.chan[c].gen[0]].avg_shift = 4'd0;
+
+      // No window, so that a BPSK-R record goes out at once with the flags of the dump ahead
+      env.chan[c].bank[env.chan[c].gen[0]].mon1_upper[23:16] = 8'd0;
       env.queue_bank(c, env.chan[c].gen[0]);
     end
     wait_idle();
@@ -822,6 +825,7 @@ module tb_lp #(
       "lp_accuracy": test_accuracy();
       "lp_lock_time": test_lock_time();
       "lp_monitor_rates": test_monitor_rates();
+      "lp_slip_rates": test_slip_rates();
       default: env.error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(200);

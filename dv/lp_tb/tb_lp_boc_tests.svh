@@ -191,44 +191,54 @@
     boc_reset_counts();
   endfunction
 
-  // Monitor thresholds that suit a spacing on the main peak at 45 dB-Hz
+  // Monitor thresholds that suit a spacing on the main peak at 45 dB-Hz. The watchdog compares
+  // average powers, and the main-peak ratio ((M - 1) / M)^2 needs a higher WD_THR from M = 6.
   function automatic void boc_thresholds(boc_plan plan);
     case (plan.m)
       2: begin
         plan.energy_thr = 6;
-        plan.wd_thr = 14;
+        plan.wd_thr = 16;
       end
       4: begin
         plan.energy_thr = 1;
         plan.wd_thr = 16;
       end
+      6: begin
+        plan.energy_thr = 0;
+        plan.wd_thr = 20;
+      end
       default: begin
         plan.energy_thr = 0;
-        plan.wd_thr = plan.m >= 12 ? 20 : 16;
+        plan.wd_thr = 24;
       end
     endcase
   endfunction
 
-  // Monitor settings recommended for 1 ms integrations, with the widest legal sweep step
+  // Monitor settings recommended for 1 ms integrations. The slip threshold depends on the
+  // channel type, so set plan.pilot first.
   function automatic void boc_recommended(boc_plan plan);
+    bit vevl;
+    vevl = VEVL_ENABLE != 0;
     plan.sig_thr = 40;
-    plan.avg_shift = VEVL_ENABLE != 0 ? 3 : 4;
+    plan.avg_shift = vevl ? 3 : 4;
+    plan.slip_shift = 2;
     plan.lock_on = 4;
     plan.lock_off = 8;
     plan.pli_thr = 5243;
-    plan.window = 1;
-    plan.energy_thr = plan.m == 2 ? 6 : plan.m == 4 ? 1 : 0;
-    plan.wd_thr = plan.m == 2 ? 20 : 16;
-    plan.wd_limit = 4;
-    plan.slip_thr = 51;
+    plan.window = vevl || plan.bpsk ? 24 : 64;
+    plan.settle = 32;
+    plan.energy_thr = plan.m == 2 ? (vevl ? 3 : 6) : plan.m == 4 ? 1 : 0;
+    plan.wd_thr = 16;
+    plan.wd_limit = 8;
+    plan.slip_thr = plan.pilot ? 41 : 28;
     plan.dwell = 4;
     plan.max_fail = 3;
-    plan.wait_dumps = 30;
+    plan.wait_dumps = 80;
     plan.lock_hold = 20;
     plan.ramp_hold = 10;
+    plan.cn0_floor = vevl || plan.bpsk ? 0 : 38;
     plan.nbw = 4096;
-    plan.rec_step = (65536 * (256 - plan.kappa_pull) - 1) / (plan.m * (512 - plan.kappa_pull));
-    if (plan.rec_step > 12288) plan.rec_step = 12288;
+    plan.rec_step = plan.m == 2 ? 12288 : 16384 / plan.m;
     plan.rec_count = (3 * 65536 + plan.rec_step - 1) / plan.rec_step + 1;
   endfunction
 
@@ -638,7 +648,8 @@
       plan.bpsk = i < 8;
       plan.pilot = i % 2 == 0;
       boc_thresholds(plan);
-      plan.slip_thr = 40;
+      plan.slip_shift = 2;
+      plan.slip_thr = plan.pilot ? 41 : 28;
       plan.window = 1;
       plan.wd_limit = 100;
       plans.push_back(plan);
@@ -696,9 +707,12 @@
     bank.kappa_word = {8'h0, 8'($urandom), 8'($urandom), 8'($urandom)};
     bank.sig_thr = 8'($urandom_range(8, 80));
     bank.avg_shift = 4'($urandom_range(0, 6));
+    bank.slip_shift = 4'(chance(20) ? $urandom : $urandom_range(0, 3));
     bank.lock_on = 8'($urandom_range(1, 8));
     bank.lock_off = 8'($urandom_range(1, 8));
-    bank.mon1_upper = {8'h0, 8'(chance(20) ? $urandom_range(0, 255) : $urandom_range(0, 6)), 16'h0};
+    bank.mon1_upper = {8'(chance(10) ? $urandom : (1 << bank.avg_shift) + $urandom_range(0, 40)),
+                       8'(chance(20) ? $urandom_range(0, 255) : $urandom_range(0, 6)), 16'h0};
+    bank.cn0_floor = 8'(chance(20) ? $urandom_range(0, 60) : 0);
     bank.energy_thr = 8'(chance(10) ? $urandom : $urandom_range(0, 12));
     bank.wd_thr = 8'(chance(10) ? $urandom : $urandom_range(8, 32));
     bank.wd_limit = 8'(chance(10) ? $urandom_range(1, 255) : $urandom_range(1, 10));

@@ -262,6 +262,11 @@
     boc_thresholds(plan);
     plan.window = 3;
     plan.wd_limit = 200;
+
+    // Power averages over eight dumps, as recommended; one dump with VE eight times its
+    // amplitude lifts the average of VE past P
+    plan.avg_shift = 3;
+    plan.settle = 8;
     plan.kappa_step = 32;
     plan.ramp_hold = 4;
     plans.push_back(plan);
@@ -285,7 +290,7 @@
       // A side-high dump inside the window clears the record's lock flag, not its lock time
       held_before = lock_held_kept;
       lock_marker(c, boc_links[c].epoch + longint'($urandom_range(0, BOC_NSAMP - 1)), 1'b1);
-      boc_push_drawn(c, 4.0);
+      boc_push_drawn(c, 8.0);
       lock_collect(c);
       lock_follow(c, boc_links[c].epoch);
       lock_plan_check(c, 1'b0, "after the side-high dump");

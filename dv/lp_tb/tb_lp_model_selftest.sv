@@ -323,8 +323,37 @@ module tb_lp_model_selftest;
     check("nf of a dump with MON3 0xBEEF1770", lp.last.noise_floor, 384750000);
   endtask
 
-  // Check that a recovery clears the watchdog and holds it at 0 until tracking resumes
-  task automatic check_watchdog_recovery();
+  // Sine-BOC dump with P = (0, 1000), so pp = 1647^2 with AVG_SHIFT 0. E gates of opposite sign
+  // give q_E = 2 * 1648 and 16 pa = 64 * 1648^2; VE of (1000, 0) is above P, (0, 1000) equal to it.
+  typedef enum int {DUMP_GOOD, DUMP_SIDE, DUMP_EQUAL, DUMP_NO_ENERGY} boc_dump_e;
+
+  function automatic dump_rec_t boc_dump(int channel, logic [7:0] session, boc_dump_e kind);
+    dump_rec_t rec;
+    rec = make_dump(channel, session, 0, 0, 0, 0, 0, 0, 1000, 2048, 512 * 256, 0);
+    if (kind != DUMP_NO_ENERGY) begin
+      rec.acc[CORR_E1] = '{re: ACC_W'(1000), im: ACC_W'(0)};
+      rec.acc[CORR_E2] = '{re: ACC_W'(-1000), im: ACC_W'(0)};
+    end
+    if (kind == DUMP_SIDE) rec.acc[CORR_VE] = '{re: ACC_W'(1000), im: ACC_W'(0)};
+    if (kind == DUMP_EQUAL) rec.acc[CORR_VL] = '{re: ACC_W'(0), im: ACC_W'(1000)};
+    return rec;
+  endfunction
+
+  // Monitor window of a sine-BOC test channel: pilot M = 2, AVG_SHIFT 0, SIG_THR 1.0, sweep of 3
+  // offsets a half chip apart with one dwell dump
+  task automatic boc_channel(spt_lp_model lp, int channel, int lock_on, int lock_off, int settle,
+                             int window, int energy_thr, int wd_thr, int wd_limit);
+    write_bank(lp, channel, 1'b0, 20000 | (window << 16) | (settle << 24));
+    lp.cfg_write(channel, 1'b0, CH_MODE / 4, 32'h23);
+    lp.cfg_write(channel, 1'b0, CH_MON0 / 4, (lock_off << 24) | (lock_on << 16) | 16);
+    lp.cfg_write(channel, 1'b0, CFG_WORDS + MON_MON2 / 4,
+                 {8'd255, 8'(wd_limit), 8'(wd_thr), 8'(energy_thr)});
+    lp.cfg_write(channel, 1'b0, CFG_WORDS + MON_REC0 / 4, {4'd4, 4'd1, 8'd3, 16'h8000});
+    lp.cfg_write(channel, 1'b0, CFG_WORDS + MON_REC1 / 4, {8'd0, 8'd10, 8'd10, 8'd200});
+  endtask
+
+  // Check the bad and good edges of both tests on one dump of a fresh session
+  task automatic check_test_edges();
     spt_lp_model lp;
     bit has_upd;
     bit has_stat;
@@ -333,50 +362,398 @@ module tb_lp_model_selftest;
     lp_status_t stat;
     meas_rec_t mrec;
     dump_rec_t rec;
-    int recovery_dumps;
-    $display("lp_model_selftest: watchdog across a recovery");
-    lp = new(64);
-    write_bank(lp, 40, 1'b0, 20000);
-    lp.cfg_write(40, 1'b0, CH_MODE / 4, 32'h23);
-    lp.cfg_write(40, 1'b0, CH_MON0 / 4, (1 << 24) | (1 << 16) | 16);
-    lp.cfg_write(40, 1'b0, CFG_WORDS + MON_MON2 / 4, {8'd255, 8'd3, 8'd16, 8'd0});
-    lp.cfg_write(40, 1'b0, CFG_WORDS + MON_REC0 / 4, {4'd4, 4'd1, 8'd3, 16'h8000});
-    lp.cfg_write(40, 1'b0, CFG_WORDS + MON_REC1 / 4, {8'd0, 8'd10, 8'd10, 8'd200});
-    lp.session(40, 8'd1, 1'b1, 4'd0);
+    int energy_thr [6];
+    bit energy_want [6][2];
+    int wd_thr [5];
+    bit wd_want [5][2];
+    $display("lp_model_selftest: test edges");
 
-    // Every dump is side-high: VE twice P, signal present, energy test off
-    rec = make_dump(40, 1, 0, 0, 0, 0, 0, 1 << 20, 0, 2048, 60 * 512 * 256, 0);
-    rec.acc[CORR_VE] = '{re: ACC_W'(1 << 21), im: ACC_W'(0)};
-    for (int k = 1; k <= 2; k++) begin
+    // P = (1000, 0) and VE = P: 16 pa = 64 pp and 16 s = 16 pp, with pp a multiple of 4
+    energy_thr = '{0, 51, 52, 64, 65, 255};
+    energy_want = '{'{0, 1}, '{0, 1}, '{0, 0}, '{0, 0}, '{1, 0}, '{1, 0}};
+    wd_thr = '{0, 15, 16, 21, 22};
+    wd_want = '{'{1, 0}, '{1, 0}, '{0, 0}, '{0, 0}, '{0, 1}};
+    lp = new(64);
+    foreach (energy_thr[i]) begin
+      boc_channel(lp, 1, 1, 1, 0, 0, energy_thr[i], 255, 255);
+      lp.session(1, 8'(i + 1), 1'b1, 4'd0);
+      rec = make_dump(1, 8'(i + 1), 0, 0, 0, 0, 0, 1000, 0, 2048, 512 * 256, 0);
+      rec.acc[CORR_E1] = '{re: ACC_W'(1000), im: ACC_W'(0)};
+      rec.acc[CORR_E2] = '{re: ACC_W'(-1000), im: ACC_W'(0)};
       lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
-      check($sformatf("side-high dump %0d counts up", k), lp.last.side_count, k);
-      check($sformatf("side-high dump %0d side peak", k), stat.side_peak, 1);
-      check($sformatf("side-high dump %0d no recovery", k), stat.recovery, 0);
+      check($sformatf("ENERGY_THR %0d bad", energy_thr[i]), lp.last.energy_bad, energy_want[i][0]);
+      check($sformatf("ENERGY_THR %0d good", energy_thr[i]), lp.last.energy_good, energy_want[i][1]);
+    end
+    foreach (wd_thr[i]) begin
+      boc_channel(lp, 2, 1, 1, 0, 0, 0, wd_thr[i], 255);
+      lp.session(2, 8'(i + 1), 1'b1, 4'd0);
+      rec = make_dump(2, 8'(i + 1), 0, 0, 0, 0, 0, 1000, 0, 2048, 512 * 256, 0);
+      rec.acc[CORR_VE] = '{re: ACC_W'(1000), im: ACC_W'(0)};
+      lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("WD_THR %0d bad", wd_thr[i]), lp.last.watchdog_bad, wd_want[i][0]);
+      check($sformatf("WD_THR %0d good", wd_thr[i]), lp.last.watchdog_good, wd_want[i][1]);
     end
 
-    // The third trips the watchdog; its flag shows the trip, then the count is cleared
-    lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
-    check("trip dump starts a recovery", stat.recovery, 1);
-    check("trip dump side peak", stat.side_peak, 1);
-    check("trip dump clears the count", lp.last.side_count, 0);
-    check("trip dump steps to the first offset", upd.code_step, -64'sd6442450944);
+    // ENERGY_THR 0 passes a dump without energy, and WD_THR 0 a dump without VE and VL
+    boc_channel(lp, 3, 1, 1, 0, 0, 0, 0, 255);
+    lp.session(3, 8'd1, 1'b1, 4'd0);
+    lp.process(make_dump(3, 1, 0, 0, 0, 0, 0, 1000, 0, 2048, 512 * 256, 0),
+               has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("open energy test good without energy", lp.last.energy_good, 1);
+    check("WD_THR 0 good without VE and VL", lp.last.watchdog_good, 1);
+    check("one good dump with LOCK_ON 1 reports lock", stat.code_lock, 1);
 
-    // Side-high dumps of the sweep and the return are not counted
+    // Without VE and VL the averages stay 0 and the watchdog is good at any ratio
+    lp.vevl_enable = 1'b0;
+    boc_channel(lp, 4, 1, 1, 0, 0, 0, 0, 1);
+    lp.session(4, 8'd1, 1'b1, 4'd0);
+    rec = make_dump(4, 1, 0, 0, 0, 0, 0, 1000, 0, 2048, 512 * 256, 0);
+    rec.acc[CORR_VE] = '{re: ACC_W'(1 << 20), im: ACC_W'(0)};
+    lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("no VE and VL: ve stays 0", lp.last.early_avg, 0);
+    check("no VE and VL: watchdog good", lp.last.watchdog_good, 1);
+    check("no VE and VL: no side-peak flag", stat.side_peak, 0);
+  endtask
+
+  // Check the averages against values worked by hand, AVG_SHIFT 2 and nf = 233472
+  task automatic check_averages();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    $display("lp_model_selftest: averages");
+    lp = new(64);
+    boc_channel(lp, 5, 4, 8, 0, 0, 3, 16, 8);
+    lp.cfg_write(5, 1'b0, CH_MON0 / 4, (8 << 24) | (4 << 16) | (2 << 8) | 16);
+    lp.session(5, 8'd1, 1'b1, 4'd0);
+
+    // First dump: pa from 0, ve and vl from nf
+    lp.process(boc_dump(5, 1, DUMP_SIDE), has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("first dump nf", lp.last.noise_floor, 233472);
+    check("first dump pp = nf + ((1647^2 - nf) >>> 2)", lp.last.prompt_avg, 853256);
+    check("first dump pa = (4 * 1648^2) >>> 2", lp.last.energy_avg, 2715904);
+    check("first dump ve = nf + ((1648^2 - nf) >>> 2)", lp.last.early_avg, 854080);
+    check("first dump vl = nf + ((0 - nf) >>> 2)", lp.last.late_avg, 175104);
+    check("first dump watchdog bad", lp.last.watchdog_bad, 1);
+
+    // Second dump without energy, VE or VL
+    lp.process(boc_dump(5, 1, DUMP_NO_ENERGY), has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("second dump pp", lp.last.prompt_avg, 1318094);
+    check("second dump pa", lp.last.energy_avg, 2036928);
+    check("second dump ve", lp.last.early_avg, 640560);
+    check("second dump vl", lp.last.late_avg, 131328);
+    check("first dump bad, second good (640560 <= 0.75 * 1318094)", lp.last.watchdog_good, 1);
+    check("second dump watchdog fail count", lp.last.watchdog.fail, 0);
+    check("second dump watchdog pass count", lp.last.watchdog.pass, 1);
+  endtask
+
+  // Check the counts, hysteresis and settling of both tests, a watchdog trip, the recovery that
+  // holds the tests, and the restart of settling after the return
+  task automatic check_test_counts();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    boc_dump_e kinds [14];
+    int want_fail [14];
+    int want_pass [14];
+    bit want_reported [14];
+    bit want_side [14];
+    longint held_avg;
+    int recovery_dumps;
+    $display("lp_model_selftest: test counts and settling");
+    lp = new(64);
+
+    // LOCK_ON 3, LOCK_OFF 4, SETTLE 4, ENERGY_THR 51, WD_THR 16, WD_LIMIT 3
+    boc_channel(lp, 6, 3, 4, 4, 0, 51, 16, 3);
+    lp.session(6, 8'd1, 1'b1, 4'd0);
+
+    // Dumps 1 to 4 settle: the bad dump 2 leaves the fail count at 0, and the watchdog is clean
+    // on dump 5, the first after settling. Dump 6 is in the band and keeps it clean, dump 7 is
+    // bad, dump 8 in the band keeps the fail count, dump 9 clears it, and three bad dumps from
+    // dump 12 trip the watchdog.
+    kinds = '{DUMP_GOOD, DUMP_SIDE, DUMP_GOOD, DUMP_GOOD, DUMP_GOOD, DUMP_EQUAL, DUMP_SIDE,
+              DUMP_EQUAL, DUMP_GOOD, DUMP_GOOD, DUMP_GOOD, DUMP_SIDE, DUMP_SIDE, DUMP_SIDE};
+    want_fail = '{0, 0, 0, 0, 0, 0, 1, 1, 0, 0, 0, 1, 2, 0};
+    want_pass = '{1, 0, 1, 2, 3, 0, 0, 0, 1, 2, 3, 0, 0, 0};
+    want_reported = '{0, 0, 0, 0, 1, 1, 0, 0, 0, 0, 1, 0, 0, 0};
+    want_side = '{1, 1, 1, 1, 0, 0, 1, 1, 1, 1, 0, 1, 1, 1};
+    foreach (kinds[k]) begin
+      lp.process(boc_dump(6, 1, kinds[k]), has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("count dump %0d settle count", k + 1), lp.last.settle_count,
+            k < 4 ? 4 - k : 0);
+      check($sformatf("count dump %0d watchdog fail", k + 1), lp.last.watchdog.fail, want_fail[k]);
+      check($sformatf("count dump %0d watchdog pass", k + 1), lp.last.watchdog.pass, want_pass[k]);
+      check($sformatf("count dump %0d code lock", k + 1), stat.code_lock, want_reported[k]);
+      check($sformatf("count dump %0d side peak", k + 1), stat.side_peak, want_side[k]);
+      check($sformatf("count dump %0d recovery", k + 1), stat.recovery, k == 13);
+      if (k < 13) check($sformatf("count dump %0d energy good", k + 1), lp.last.energy_good, 1);
+    end
+    check("third bad dump trips the watchdog", lp.last.trigger, TRIGGER_WATCHDOG);
+    check("trip steps to the first offset", upd.code_step, -64'sd6442450944);
+    check("trip clears the energy test", lp.last.energy_test.pass, 0);
+    held_avg = lp.last.energy_avg;
+
+    // Seven dumps of the sweep hold the averages, and the dump skipped after the second return
+    // step reseeds them and starts settling
     recovery_dumps = 0;
-    while (lp.in_recovery(40) && recovery_dumps < 20) begin
-      lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
+    while (lp.in_recovery(6) && recovery_dumps < 20) begin
+      lp.process(boc_dump(6, 1, DUMP_NO_ENERGY), has_upd, upd, has_stat, stat, has_rec, mrec);
       recovery_dumps++;
-      check($sformatf("recovery dump %0d count held at 0", recovery_dumps), lp.last.side_count, 0);
-      // The return dump restarts the energy test tripped, which flags it
-      check($sformatf("recovery dump %0d side peak", recovery_dumps), stat.side_peak,
-            lp.in_recovery(40) ? 0 : 1);
+      check($sformatf("recovery dump %0d side peak", recovery_dumps), stat.side_peak, 1);
+      check($sformatf("recovery dump %0d no code lock", recovery_dumps), stat.code_lock, 0);
+      if (lp.in_recovery(6)) begin
+        check($sformatf("recovery dump %0d pa held", recovery_dumps), lp.last.energy_avg, held_avg);
+        check($sformatf("recovery dump %0d energy not judged", recovery_dumps),
+              lp.last.energy_bad, 0);
+      end
     end
     check("dumps from the trip to the end of the return", recovery_dumps, 8);
+    check("return dump pa reseeded to 0", lp.last.energy_avg, 0);
+    check("return dump ve reseeded to pp", lp.last.early_avg, lp.last.prompt_avg);
+    check("return dump vl reseeded to pp", lp.last.late_avg, lp.last.prompt_avg);
+    check("return dump settle count", lp.last.settle_count, 4);
+    check("return dump watchdog fail", lp.last.watchdog.fail, 0);
 
-    // The first dump after the return starts from a clean watchdog
-    lp.process(rec, has_upd, upd, has_stat, stat, has_rec, mrec);
-    check("first dump after the return counts from 0", lp.last.side_count, 1);
-    check("first dump after the return in tracking", stat.recovery, 0);
+    // Four settling dumps after the return; code lock is back on the third and reported on the fourth
+    for (int k = 1; k <= 5; k++) begin
+      lp.process(boc_dump(6, 1, DUMP_GOOD), has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("after return dump %0d settle count", k), lp.last.settle_count,
+            k < 4 ? 4 - k : 0);
+      check($sformatf("after return dump %0d code lock", k), stat.code_lock, k >= 4);
+      check($sformatf("after return dump %0d presence lock", k), lp.presence_lock(6), k >= 3);
+      check($sformatf("after return dump %0d side peak", k), stat.side_peak, k < 4);
+    end
+
+    // Energy test: LOCK_OFF bad dumps trip it, with SETTLE 0
+    boc_channel(lp, 7, 1, 4, 0, 0, 51, 16, 3);
+    lp.session(7, 8'd1, 1'b1, 4'd0);
+    lp.process(boc_dump(7, 1, DUMP_GOOD), has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("SETTLE 0: first dump reports lock", stat.code_lock, 1);
+    for (int k = 1; k <= 4; k++) begin
+      lp.process(boc_dump(7, 1, DUMP_NO_ENERGY), has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("energy bad dump %0d fail count", k), lp.last.energy_test.fail,
+            k < 4 ? k : 0);
+      check($sformatf("energy bad dump %0d side peak", k), stat.side_peak, 1);
+      check($sformatf("energy bad dump %0d recovery", k), stat.recovery, k == 4);
+    end
+    check("fourth bad dump trips the energy test", lp.last.trigger, TRIGGER_ENERGY);
+  endtask
+
+  // Check the averaged slip test on a BPSK-R pilot channel: SLIP_SHIFT 2, SLIP_THR 12 (3072)
+  task automatic check_slip_average();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    dump_rec_t marker;
+    int p_re [8];
+    int p_im [8];
+    int want_avg [8];
+    bit want_flag [8];
+    $display("lp_model_selftest: slip average");
+    lp = new(64);
+    write_bank(lp, 8, 1'b0, 20000);
+    lp.cfg_write(8, 1'b0, CH_MODE / 4, 2);
+    lp.cfg_write(8, 1'b0, CH_MON0 / 4, (1 << 24) | (1 << 16) | (2 << 12) | 16);
+    lp.cfg_write(8, 1'b0, CFG_WORDS + MON_MON2 / 4, 32'h0C00_0000);
+    lp.session(8, 8'd1, 1'b1, 4'd0);
+    marker = '0;
+    marker.kind = REC_MARKER;
+    marker.channel = 8;
+    marker.session = 1;
+
+    // pe of -2, 9672, 9672, -16386, -16386 and 32766 (a 17-bit difference), then a dump after
+    // carrier lock was lost, and one after it was set again
+    p_re = '{1000, 3000, 3000, 0, 0, -1000, 1000, 3000};
+    p_im = '{0, 4000, 4000, -1000, -1000, 0, 0, 4000};
+    want_avg = '{0, 2418, 4231, -924, -4790, 4599, 0, 2418};
+    want_flag = '{0, 0, 1, 0, 1, 1, 0, 0};
+    foreach (p_re[k]) begin
+      lp.process(make_dump(8, 1, 0, 0, 0, 0, 0, p_re[k], p_im[k], 2048, 512 * 256, 0),
+                 has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("slip dump %0d average", k + 1), lp.last.slip_avg, want_avg[k]);
+      check($sformatf("slip dump %0d flag", k + 1), lp.last.slip_flag, want_flag[k]);
+      check($sformatf("slip dump %0d carrier lock", k + 1), stat.carrier_lock, k != 5);
+      if (k == 1 || k == 2 || k == 3) begin
+        lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+        check($sformatf("record after slip dump %0d", k + 1), mrec.flags[FLAG_CYCLE_SLIP],
+              want_flag[k]);
+      end
+    end
+
+    // SLIP_SHIFT 0 is the single-dump rule
+    lp.cfg_write(8, 1'b0, CH_MON0 / 4, (1 << 24) | (1 << 16) | 16);
+    lp.session(8, 8'd2, 1'b1, 4'd0);
+    lp.process(make_dump(8, 2, 0, 0, 0, 0, 0, 1000, 0, 2048, 512 * 256, 0),
+               has_upd, upd, has_stat, stat, has_rec, mrec);
+    lp.process(make_dump(8, 2, 0, 0, 0, 0, 0, 3000, 4000, 2048, 512 * 256, 0),
+               has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("SLIP_SHIFT 0 average is pe", lp.last.slip_avg, 9672);
+    check("SLIP_SHIFT 0 flags one dump", lp.last.slip_flag, 1);
+  endtask
+
+  // Check the cycle-slip flag of held records: window dumps add theirs, early releases too
+  task automatic check_held_slip();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    dump_rec_t marker;
+    dump_rec_t quiet;
+    dump_rec_t turn;
+    $display("lp_model_selftest: held records and slips");
+    lp = new(64);
+    boc_channel(lp, 9, 1, 1, 0, 2, 0, 255, 200);
+    lp.cfg_write(9, 1'b0, CFG_WORDS + MON_MON2 / 4, {8'd12, 8'd200, 8'd255, 8'd0});
+    lp.session(9, 8'd1, 1'b1, 4'd0);
+    quiet = make_dump(9, 1, 0, 0, 0, 0, 0, 1000, 0, 2048, 512 * 256, 0);
+    turn = make_dump(9, 1, 0, 0, 0, 0, 0, 3000, 4000, 2048, 512 * 256, 0);
+    marker = '0;
+    marker.kind = REC_MARKER;
+    marker.channel = 9;
+    marker.session = 1;
+    lp.process(quiet, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("held slip: carrier lock", stat.carrier_lock, 1);
+
+    // The second window dump slips and releases the record with the flag
+    marker.sample = SAMPLE_TAG_W'(100);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    lp.process(quiet, has_upd, upd, has_stat, stat, has_rec, mrec);
+    lp.process(turn, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("slip in the window releases", has_rec, 1);
+    check("slip in the window sets the flag", mrec.flags[FLAG_CYCLE_SLIP], 1);
+    check("slip in the window, code lock", mrec.flags[FLAG_CODE_LOCK], 1);
+
+    // The next record carries the same slip in its marker's flag
+    marker.sample = SAMPLE_TAG_W'(200);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    lp.process(quiet, has_upd, upd, has_stat, stat, has_rec, mrec);
+    lp.process(quiet, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("marker slip released", has_rec, 1);
+    check("marker slip flag", mrec.flags[FLAG_CYCLE_SLIP], 1);
+
+    // A second marker releases a quiet record early without the flag
+    marker.sample = SAMPLE_TAG_W'(300);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    lp.process(quiet, has_upd, upd, has_stat, stat, has_rec, mrec);
+    marker.sample = SAMPLE_TAG_W'(400);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("early release of a quiet record", mrec.sample, 300);
+    check("early release of a quiet record, no slip", mrec.flags[FLAG_CYCLE_SLIP], 0);
+
+    // A session event releases a record with the slip of the window dump seen so far
+    lp.process(turn, has_upd, upd, has_stat, stat, has_rec, mrec);
+    lp.session(9, 8'd2, 1'b1, 4'd0);
+    check("session release", lp.released.size(), 1);
+    mrec = lp.released.pop_front();
+    check("session release of the held marker", mrec.sample, 400);
+    check("session release carries the window slip", mrec.flags[FLAG_CYCLE_SLIP], 1);
+    check("session release sets the side-peak flag", mrec.flags[FLAG_SIDE_PEAK], 1);
+  endtask
+
+  // Check the C/N0 floor at its edge, and that a loss of code lock while settling starts no recovery
+  task automatic check_floor_and_loss();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    dump_rec_t absent;
+    $display("lp_model_selftest: C/N0 floor and loss of lock");
+    lp = new(64);
+
+    // C/N0 of the good dump: q = L(pp - nf) - L(nf) + L(38400000) - L(2048) = 4490, 13522
+    for (int floor_db = 52; floor_db <= 53; floor_db++) begin
+      boc_channel(lp, 11, 1, 1, 0, 0, 51, 16, 3);
+      lp.cfg_write(11, 1'b0, CFG_WORDS + MON_REC1 / 4, {8'(floor_db), 8'd10, 8'd10, 8'd200});
+      lp.session(11, 8'(floor_db), 1'b1, 4'd0);
+      lp.process(boc_dump(11, 8'(floor_db), DUMP_GOOD), has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("floor %0d: C/N0", floor_db), stat.cn0, 13522);
+      check($sformatf("floor %0d: code lock", floor_db), stat.code_lock, floor_db == 52);
+      check($sformatf("floor %0d: side peak", floor_db), stat.side_peak, floor_db == 53);
+      check($sformatf("floor %0d: presence lock", floor_db), lp.presence_lock(11), 1);
+    end
+
+    // LOCK_ON 1 and LOCK_OFF 1: an absent dump clears code lock at once
+    absent = make_dump(12, 1, 0, 0, 0, 0, 0, 0, 0, 2048, 512 * 256, 0);
+    for (int settle = 0; settle <= 4; settle += 4) begin
+      boc_channel(lp, 12, 1, 1, settle, 0, 0, 255, 200);
+      lp.session(12, 8'(settle + 1), 1'b1, 4'd0);
+      absent.session = 8'(settle + 1);
+      lp.process(boc_dump(12, 8'(settle + 1), DUMP_GOOD), has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("SETTLE %0d: presence lock", settle), lp.presence_lock(12), 1);
+      lp.process(absent, has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("SETTLE %0d: lock lost", settle), lp.presence_lock(12), 0);
+      check($sformatf("SETTLE %0d: recovery on the loss", settle), stat.recovery, settle == 0);
+      check($sformatf("SETTLE %0d: trigger", settle), lp.last.trigger,
+            settle == 0 ? TRIGGER_LOST : TRIGGER_NONE);
+    end
+  endtask
+
+  // Check held BPSK-R records: window release, early release without the side-peak flag
+  task automatic check_bpsk_held();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    dump_rec_t present;
+    dump_rec_t absent;
+    dump_rec_t marker;
+    $display("lp_model_selftest: held BPSK-R records");
+    lp = new(64);
+    write_bank(lp, 13, 1'b0, 20000 | (2 << 16));
+    lp.cfg_write(13, 1'b0, CH_MODE / 4, 2);
+    lp.cfg_write(13, 1'b0, CH_MON0 / 4, (1 << 24) | (1 << 16) | 16);
+    lp.session(13, 8'd1, 1'b1, 4'd0);
+    present = make_dump(13, 1, 0, 0, 0, 0, 0, 1000, 0, 2048, 512 * 256, 0);
+    absent = make_dump(13, 1, 0, 0, 0, 0, 0, 0, 0, 2048, 512 * 256, 0);
+    marker = '0;
+    marker.kind = REC_MARKER;
+    marker.channel = 13;
+    marker.session = 1;
+    present.sample = SAMPLE_TAG_W'(1000);
+    lp.process(present, has_upd, upd, has_stat, stat, has_rec, mrec);
+    present.sample = SAMPLE_TAG_W'(2000);
+    absent.sample = SAMPLE_TAG_W'(3000);
+
+    // Held over two dumps, the second of which loses the lock
+    marker.sample = SAMPLE_TAG_W'(1100);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("BPSK-R marker held", has_rec, 0);
+    lp.process(present, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("BPSK-R one window dump keeps it", has_rec, 0);
+    lp.process(absent, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("BPSK-R window release", has_rec, 1);
+    check("BPSK-R window release loses code lock", mrec.flags[FLAG_CODE_LOCK], 0);
+    check("BPSK-R window release keeps the lock time", mrec.lock_time, 100);
+    check("BPSK-R window release, no side peak", mrec.flags[FLAG_SIDE_PEAK], 0);
+
+    // A second marker releases early without the side-peak flag
+    marker.sample = SAMPLE_TAG_W'(3200);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    marker.sample = SAMPLE_TAG_W'(3300);
+    lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("BPSK-R early release", has_rec, 1);
+    check("BPSK-R early release of the first", mrec.sample, 3200);
+    check("BPSK-R early release, no side peak", mrec.flags[FLAG_SIDE_PEAK], 0);
   endtask
 
   // Check held sine-BOC records: a second marker releases the held one, then is held itself
@@ -599,7 +976,13 @@ module tb_lp_model_selftest;
     check_lock_time();
     check_aid_scale();
     check_noise_floor();
-    check_watchdog_recovery();
+    check_test_edges();
+    check_averages();
+    check_test_counts();
+    check_slip_average();
+    check_held_slip();
+    check_floor_and_loss();
+    check_bpsk_held();
     check_held_records();
 
     $display("lp_model_selftest: %0d checks, %0d mismatches", checks, errors);

@@ -4,8 +4,9 @@
   function automatic boc_plan monitor_plan(bit pilot);
     boc_plan plan;
     int value;
-    plan = pullin_recommended_plan();
+    plan = pullin_plan();
     plan.pilot = pilot;
+    boc_recommended(plan);
     if ($value$plusargs("wd_thr=%d", value)) plan.wd_thr = value;
     if ($value$plusargs("wd_limit=%d", value)) plan.wd_limit = value;
     if ($value$plusargs("energy_thr=%d", value)) plan.energy_thr = value;
@@ -13,6 +14,10 @@
     if ($value$plusargs("lock_on=%d", value)) plan.lock_on = value;
     if ($value$plusargs("lock_off=%d", value)) plan.lock_off = value;
     if ($value$plusargs("slip_thr=%d", value)) plan.slip_thr = value;
+    if ($value$plusargs("slip_shift=%d", value)) plan.slip_shift = value;
+    if ($value$plusargs("window=%d", value)) plan.window = value;
+    if ($value$plusargs("settle_dumps=%d", value)) plan.settle = value;
+    if ($value$plusargs("cn0_floor=%d", value)) plan.cn0_floor = value;
     return plan;
   endfunction
 
@@ -44,7 +49,9 @@
   endfunction
 
   // lp_monitor_rates: false alarms on the main peak (+start_tau=0) or detection on a side peak
-  // (+start_tau=0.5, handed over at +Ts on even channels and -Ts on odd ones)
+  // (+start_tau=0.5, handed over at +Ts on even channels and -Ts on odd ones). Dumps are counted
+  // from the end of settling. A marker follows every WINDOW + 1 dumps, so that each record is
+  // judged over its whole window.
   task automatic test_monitor_rates();
     boc_plan plans[2];
     boc_plan shape_plans[$];
@@ -54,7 +61,14 @@
     int dumps;
     int settle;
     int min_on_peak;
+    real max_flagged;
+    int marker_period;
     bit side_run;
+    real tau_at_marker [MAX_CHANNELS][longint unsigned];
+    int after_settle;
+    int flagged_after_settle;
+    int records_off_peak;
+    int records_off_peak_locked;
     real tau_now [MAX_CHANNELS];
     real unwrapped [MAX_CHANNELS];
     real phase_before [MAX_CHANNELS];
@@ -72,6 +86,7 @@
     int side_flags [2];
     int watchdog_flags [2];
     int energy_flags [2];
+    int floor_flags [2];
     int withheld [2];
     int in_recovery [2];
     int carrier_dumps [2];
@@ -100,21 +115,27 @@
     if (!$value$plusargs("cn0=%f", cn0)) cn0 = 40.0;
     if (!$value$plusargs("start_tau=%f", start_tau)) start_tau = 0.0;
     if (!$value$plusargs("dumps=%d", dumps)) dumps = 400;
-    if (!$value$plusargs("settle=%d", settle)) settle = 100;
     if (!$value$plusargs("min_on_peak=%d", min_on_peak)) min_on_peak = 0;
+    if (!$value$plusargs("max_flagged=%f", max_flagged)) max_flagged = -1.0;
     side_run = start_tau != 0.0;
     boc_prepare();
+    env.model.vevl_enable = VEVL_ENABLE != 0;
     plans[0] = monitor_plan(1'b1);
     plans[1] = monitor_plan(1'b0);
+    if (!$value$plusargs("settle=%d", settle)) settle = plans[0].settle;
+    if (!$value$plusargs("marker_period=%d", marker_period)) marker_period = plans[0].window + 1;
     shape_plans.push_back(plans[0]);
     load_shapes(shape_plans);
     $display("%s", $sformatf({"monitor rates: sine-BOC(1,1) at %.1f dB-Hz, T 1 ms, handover error ",
-              "%.3f chip, %0d dumps (settle %0d); SIG_THR %0d, AVG_SHIFT %0d, LOCK_ON %0d, LOCK_OFF %0d, ENERGY_THR %0d, ",
-              "WD_THR %0d, WD_LIMIT %0d, SLIP_THR %0d, WAIT %0d, LOCK_HOLD %0d, sweep %0d x %0d"},
-             cn0, start_tau, dumps, settle, plans[0].sig_thr, plans[0].avg_shift, plans[0].lock_on,
-             plans[0].lock_off, plans[0].energy_thr, plans[0].wd_thr, plans[0].wd_limit,
-             plans[0].slip_thr, plans[0].wait_dumps, plans[0].lock_hold, plans[0].rec_count,
-             plans[0].rec_step));
+              "%.3f chip, %0d dumps (counted from dump %0d), a marker every %0d dumps, %s; SIG_THR %0d, AVG_SHIFT %0d, ",
+              "SLIP_SHIFT %0d, LOCK_ON %0d, LOCK_OFF %0d, WINDOW %0d, SETTLE %0d, ENERGY_THR %0d, WD_THR %0d, ",
+              "WD_LIMIT %0d, SLIP_THR %0d and %0d, WAIT %0d, LOCK_HOLD %0d, CN0_FLOOR %0d, sweep %0d x %0d"},
+             cn0, start_tau, dumps, settle + 1, marker_period,
+             VEVL_ENABLE != 0 ? "VE and VL built" : "no VE and VL", plans[0].sig_thr,
+             plans[0].avg_shift, plans[0].slip_shift, plans[0].lock_on, plans[0].lock_off,
+             plans[0].window, plans[0].settle, plans[0].energy_thr, plans[0].wd_thr,
+             plans[0].wd_limit, plans[0].slip_thr, plans[1].slip_thr, plans[0].wait_dumps,
+             plans[0].lock_hold, plans[0].cn0_floor, plans[0].rec_count, plans[0].rec_step));
 
     // Clear the counts
     foreach (main_dumps[p]) begin
@@ -122,6 +143,7 @@
       side_flags[p] = 0;
       watchdog_flags[p] = 0;
       energy_flags[p] = 0;
+      floor_flags[p] = 0;
       withheld[p] = 0;
       in_recovery[p] = 0;
       carrier_dumps[p] = 0;
@@ -141,6 +163,10 @@
     side_dumps_flagged = 0;
     side_dumps = 0;
     end_on_main = 0;
+    after_settle = 0;
+    flagged_after_settle = 0;
+    records_off_peak = 0;
+    records_off_peak_locked = 0;
 
     // Start every channel, pilots on even channels and data channels on odd ones
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -177,7 +203,12 @@
         step -= $floor(step + 0.5);
         unwrapped[c] += step;
         phase_before[c] = boc_links[c].phase;
-        boc_marker(c);
+        if (k % marker_period == marker_period - 1) begin
+          longint unsigned sample;
+          sample = boc_links[c].epoch + longint'($urandom_range(0, BOC_NSAMP - 1));
+          tau_at_marker[c][sample] = boc_links[c].tau;
+          env.push(env.chan[c].make_marker(sample));
+        end
       end
       wait_idle(0);
 
@@ -229,6 +260,10 @@
                                   c, k, tau_now[c]));
             end
           end
+          if (k >= settle) begin
+            after_settle++;
+            if (stat.side_peak) flagged_after_settle++;
+          end
           if (k >= settle && on_main) begin
             main_dumps[p]++;
             main_by_channel[c]++;
@@ -237,9 +272,9 @@
               flagged_by_channel[c]++;
 
               // Which test left the flag, read from the model after the channel's only dump of the round
-              if (env.model.chan[c].side_count != 0) watchdog_flags[p]++;
-              if (env.model.chan[c].energy_tripped || env.model.chan[c].energy_pass_count == 0)
-                energy_flags[p]++;
+              if (!env.model.chan[c].watchdog.clean) watchdog_flags[p]++;
+              if (!env.model.chan[c].energy_test.clean) energy_flags[p]++;
+              if (env.model.chan[c].cn0 < {8'(plans[p].cn0_floor), 8'h00}) floor_flags[p]++;
             end
             if (!stat.code_lock) withheld[p]++;
             if (stat.recovery) in_recovery[p]++;
@@ -247,7 +282,24 @@
           end
         end
         while (env.seen_rec[c].size() != 0) begin
+          real tau_then;
           mrec = env.seen_rec[c].pop_front();
+
+          // A record taken off the main peak must not report code lock without the side-peak flag
+          if (!tau_at_marker[c].exists(mrec.sample)) begin
+            env.error($sformatf("channel %0d: record of sample %0d matches no marker", c, mrec.sample));
+            continue;
+          end
+          tau_then = tau_at_marker[c][mrec.sample];
+          tau_at_marker[c].delete(mrec.sample);
+          if (abs_real(tau_then) > 0.25) begin
+            records_off_peak++;
+            if (mrec.flags[FLAG_CODE_LOCK] && !mrec.flags[FLAG_SIDE_PEAK]) begin
+              records_off_peak_locked++;
+              env.error($sformatf("channel %0d: record of sample %0d reports code lock without the side-peak flag at code error %.3f chip",
+                                  c, mrec.sample, tau_then));
+            end
+          end
           if (k < settle + 1 || !on_main) continue;
           records[p]++;
           if (mrec.flags[FLAG_SIDE_PEAK]) records_side[p]++;
@@ -269,6 +321,8 @@
     foreach (channels[i]) begin
       int c;
       c = channels[i];
+      if (env.model.recoveries(c) != 0 && !side_run)
+        $display("channel %0d (%s): %s", c, c % 2 == 0 ? "pilot" : "data", env.model.recovery_string(c));
       foreach (starts_by_trigger[t]) starts_by_trigger[t] += env.model.chan[c].session_triggers[t];
       if (side_lock_seen[c]) side_locked_channels++;
       if (first_lock[c] < 0) never_locked++;
@@ -282,11 +336,12 @@
     if (!side_run) begin
       for (int p = 0; p < 2; p++) begin
         $display("%s", $sformatf({"monitor rates main %s: cn0 %.1f, %0d main-peak dumps after %0d: ",
-                  "side-peak flag %0d (%.2f%%; watchdog %0d, energy %0d), code lock withheld %0d (%.2f%%), in recovery %0d (%.2f%%); records %0d: side peak %0d ",
+                  "side-peak flag %0d (%.2f%%; watchdog %0d, energy %0d, C/N0 floor %0d), code lock withheld %0d (%.2f%%), in recovery %0d (%.2f%%); records %0d: side peak %0d ",
                   "(%.2f%%), no code lock %0d (%.2f%%), cycle slip %0d over %0d carrier-locked dumps ",
                   "(%.2f per 1000), true slips %0d; recoveries started %0d (%0d after dump %0d)"},
                  p == 0 ? "pilot" : "data", cn0, main_dumps[p], settle, side_flags[p],
-                 percent(side_flags[p], main_dumps[p]), watchdog_flags[p], energy_flags[p], withheld[p],
+                 percent(side_flags[p], main_dumps[p]), watchdog_flags[p], energy_flags[p],
+                 floor_flags[p], withheld[p],
                  percent(withheld[p], main_dumps[p]),
                  in_recovery[p], percent(in_recovery[p], main_dumps[p]), records[p], records_side[p],
                  percent(records_side[p], records[p]), records_unlocked[p],
@@ -305,6 +360,23 @@
                idled, end_on_main, NUM_CHANNELS, side_locked_dumps, side_locked_channels,
                min_of(lock_delays), median_of(lock_delays), max_of(lock_delays)));
 
+      // Flagged dumps of every channel after settling, against the target
+      $display("%s", $sformatf({"monitor main: cn0 %.1f, flagged %0d of %0d dumps after settling: %.3f%% (at most %.2f%%); ",
+                                "recoveries started %0d, channels idled %0d (none allowed)"},
+                               cn0, flagged_after_settle, after_settle,
+                               percent(flagged_after_settle, after_settle), max_flagged,
+                               starts_total[0] + starts_total[1], idled));
+      if (max_flagged >= 0.0) begin
+        if (after_settle == 0)
+          env.error("main peak: no dump after settling");
+        else if (percent(flagged_after_settle, after_settle) > max_flagged)
+          env.error($sformatf("main peak: %.3f%% of dumps after settling flagged, at most %.2f%% allowed",
+                              percent(flagged_after_settle, after_settle), max_flagged));
+        if (starts_total[0] + starts_total[1] != 0)
+          env.error($sformatf("main peak: %0d recoveries started", starts_total[0] + starts_total[1]));
+        if (idled != 0) env.error($sformatf("main peak: %0d idle status words", idled));
+      end
+
       // Share of channels that must end on the main peak (98 is the pull-in target at 40 dB-Hz)
       if (end_on_main * 100 < min_on_peak * NUM_CHANNELS)
         env.error($sformatf("main peak: %0d of %0d channels end on the main peak, %0d%% required",
@@ -321,8 +393,172 @@
                side_locked_dumps, side_locked_channels, starts_by_trigger[TRIGGER_WAIT],
                starts_by_trigger[TRIGGER_LOST], starts_by_trigger[TRIGGER_ENERGY],
                starts_by_trigger[TRIGGER_WATCHDOG], idled, end_on_main, NUM_CHANNELS));
+      $display("%s", $sformatf({"monitor side: cn0 %.1f, records taken more than 0.25 chip off %0d, with code lock ",
+                                "and no side-peak flag %0d (none allowed); on the main peak at the end %0d of %0d: ",
+                                "%.1f%% (at least %0d%%)"},
+                               cn0, records_off_peak, records_off_peak_locked, end_on_main, NUM_CHANNELS,
+                               percent(end_on_main, NUM_CHANNELS), min_on_peak));
       if (recovery_delays.size() != NUM_CHANNELS)
         env.error($sformatf("side peak: %0d of %0d channels started no recovery",
                             NUM_CHANNELS - recovery_delays.size(), NUM_CHANNELS));
+      if (end_on_main * 100 < min_on_peak * NUM_CHANNELS)
+        env.error($sformatf("side peak: %0d of %0d channels end on the main peak, %0d%% required",
+                            end_on_main, NUM_CHANNELS, min_on_peak));
+    end
+  endtask
+
+  // lp_slip_rates: cycle-slip flags of BPSK-R(1) and sine-BOC(1,1), pilot and data channels, at the
+  // recommended settings. With +step=0 the carrier has no step, a marker follows every dump and
+  // WINDOW is 0, so each record carries the flag of exactly one dump, and the flagged share of
+  // the dumps after +settle is measured against +max_rate. With a step, every channel starts a
+  // new session every 250 dumps and takes a carrier step of +step cycle at a random dump from
+  // 150 to 224 of it, once its loops have settled, and the first record after the step must
+  // carry the flag.
+  task automatic test_slip_rates();
+    boc_plan plans[4];
+    boc_plan shape_plans[$];
+    boc_shape bpsk;
+    string names[4] = '{"sine-BOC pilot", "sine-BOC data", "BPSK-R pilot", "BPSK-R data"};
+    real cn0;
+    real step;
+    real max_rate;
+    int dumps;
+    int settle;
+    int marker_period;
+    int counted [4];
+    int flagged [4];
+    int events [4];
+    int carrier_locked [4];
+    bit flagged_before [MAX_CHANNELS];
+    int trials [4];
+    int trials_flagged [4];
+    int trials_judged [4];
+    int step_at [MAX_CHANNELS];
+    longint unsigned covering [MAX_CHANNELS][$];
+    bit step_pending [MAX_CHANNELS];
+    if (!$value$plusargs("cn0=%f", cn0)) cn0 = 35.0;
+    if (!$value$plusargs("step=%f", step)) step = 0.0;
+    if (!$value$plusargs("max_rate=%f", max_rate)) max_rate = 1.0e-4;
+    if (!$value$plusargs("dumps=%d", dumps)) dumps = 1100;
+    if (!$value$plusargs("settle=%d", settle)) settle = 100;
+    boc_prepare();
+    env.model.vevl_enable = VEVL_ENABLE != 0;
+
+    // Plans by category: c % 4 is sine-BOC pilot, sine-BOC data, BPSK-R pilot, BPSK-R data
+    for (int p = 0; p < 4; p++) begin
+      plans[p] = p < 2 ? pullin_plan() : new(2, 0.5);
+      plans[p].bpsk = p >= 2;
+      plans[p].pilot = p % 2 == 0;
+      boc_recommended(plans[p]);
+      if (step == 0.0) plans[p].window = 0;
+    end
+    marker_period = step == 0.0 ? 1 : plans[0].window + 1;
+    shape_plans.push_back(plans[0]);
+    load_shapes(shape_plans);
+    bpsk = new();
+    bpsk.make_bpsk(0.25);
+    $display("%s", $sformatf({"slip rates: %.1f dB-Hz, T 1 ms, %0d dumps, carrier step %.2f cycle, a marker every %0d dumps; ",
+                              "AVG_SHIFT %0d, SLIP_SHIFT %0d, SLIP_THR %0d pilot and %0d data, PLI_THR %0d, WINDOW %0d"},
+                             cn0, dumps, step, marker_period, plans[0].avg_shift, plans[0].slip_shift,
+                             plans[0].slip_thr, plans[1].slip_thr, plans[0].pli_thr, plans[0].window));
+    foreach (counted[p]) begin
+      counted[p] = 0;
+      flagged[p] = 0;
+      events[p] = 0;
+      carrier_locked[p] = 0;
+      trials[p] = 0;
+      trials_flagged[p] = 0;
+      trials_judged[p] = 0;
+    end
+    for (int k = 0; k < dumps; k++) begin
+      // A new session of every channel at the start, and before each trial of the step
+      if (k == 0 || (step != 0.0 && k % 250 == 0)) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          boc_start(c, plans[c % 4], cn0, doppler_draw(), 0.0, uniform(-0.25, 0.25), uniform(-3.0, 3.0),
+                    c % 4 >= 2 ? bpsk : null);
+          boc_links[c].data = c % 2 == 1;
+          step_at[c] = -1;
+          step_pending[c] = 1'b0;
+          flagged_before[c] = 1'b0;
+        end
+        wait_idle();
+      end
+
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (!env.chan[c].running) continue;
+        if (boc_links[c].data && k % 20 == 0 && chance(50))
+          boc_links[c].data_sign = -boc_links[c].data_sign;
+
+        // Carrier step at a random dump from 150 to 224 of the session
+        if (step != 0.0 && k % 250 == 150) step_at[c] = k + $urandom_range(0, 74);
+        if (step != 0.0 && k == step_at[c]) begin
+          boc_links[c].phase += step;
+          trials[c % 4]++;
+          step_pending[c] = 1'b1;
+        end
+        boc_push_drawn(c);
+        if (k % marker_period == marker_period - 1) begin
+          longint unsigned sample;
+          sample = boc_links[c].epoch + longint'($urandom_range(0, BOC_NSAMP - 1));
+          if (step_pending[c]) begin
+            covering[c].push_back(sample);
+            step_pending[c] = 1'b0;
+          end
+          env.push(env.chan[c].make_marker(sample));
+        end
+      end
+      wait_idle(0);
+
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        int p;
+        p = c % 4;
+        while (env.seen_upd[c].size() != 0) boc_links[c].take_update(env.seen_upd[c].pop_front());
+        while (env.seen_stat[c].size() != 0) begin
+          lp_status_t stat;
+          stat = env.seen_stat[c].pop_front();
+          if (k >= settle && stat.carrier_lock) carrier_locked[p]++;
+        end
+        while (env.seen_rec[c].size() != 0) begin
+          meas_rec_t mrec;
+          mrec = env.seen_rec[c].pop_front();
+          if (step == 0.0) begin
+            if (k < settle) continue;
+            counted[p]++;
+            if (mrec.flags[FLAG_CYCLE_SLIP]) begin
+              flagged[p]++;
+              if (!flagged_before[c]) events[p]++;
+            end
+            flagged_before[c] = mrec.flags[FLAG_CYCLE_SLIP];
+          end else if (covering[c].size() != 0 && mrec.sample == covering[c][0]) begin
+            void'(covering[c].pop_front());
+            trials_judged[p]++;
+            if (mrec.flags[FLAG_CYCLE_SLIP]) trials_flagged[p]++;
+            else env.error($sformatf("channel %0d (%s): record of sample %0d after a carrier step of %.2f cycle at dump %0d has no cycle-slip flag",
+                                     c, names[p], mrec.sample, step, step_at[c]));
+          end
+        end
+      end
+      if (k % 100 == 99) progress($sformatf("slip rates dump %0d", k + 1));
+    end
+
+    // Figures by category
+    for (int p = 0; p < 4; p++) begin
+      if (step == 0.0) begin
+        $display("%s", $sformatf({"slip rates %s: %.1f dB-Hz, %0d of %0d dumps after dump %0d flagged: %.2e ",
+                                  "(at most %.1e), in %0d runs of flagged dumps, carrier lock on %0d of them"},
+                                 names[p], cn0, flagged[p], counted[p], settle, counted[p] == 0 ? 0.0
+                                 : real'(flagged[p]) / real'(counted[p]), max_rate, events[p],
+                                 carrier_locked[p]));
+        if (counted[p] == 0)
+          env.error($sformatf("slip rates %s: no dump counted", names[p]));
+        else if (real'(flagged[p]) > max_rate * real'(counted[p]))
+          env.error($sformatf("slip rates %s: %0d flagged dumps in %0d, above %.1e", names[p], flagged[p],
+                              counted[p], max_rate));
+      end else begin
+        $display("%s", $sformatf("slip steps %s: %.1f dB-Hz, %0d steps of %.2f cycle, %0d judged, %0d flagged in the record that covers them",
+                                 names[p], cn0, trials[p], step, trials_judged[p], trials_flagged[p]));
+        if (trials[p] == 0 || trials_judged[p] != trials[p])
+          env.error($sformatf("slip steps %s: %0d of %0d steps judged", names[p], trials_judged[p], trials[p]));
+      end
     end
   endtask

@@ -215,8 +215,8 @@
              busy ? "steps back to back" : "outputs drained between steps");
     wait_idle();
 
-    // Lock every channel first
-    for (int k = 0; k < 12; k++) begin
+    // Lock every channel first, after settling
+    for (int k = 0; k < plans[0].settle + 12; k++) begin
       for (int c = 0; c < NUM_CHANNELS; c++) boc_push_drawn(c);
       wait_idle(0);
     end

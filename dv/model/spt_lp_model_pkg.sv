@@ -33,6 +33,13 @@ package spt_lp_model_pkg;
 
   typedef logic [LP_CFG_WORDS-1:0][31:0] lp_bank_t;
 
+  // Counts and clean bit of one sine-BOC monitor test
+  typedef struct {
+    int unsigned fail;
+    int unsigned pass;
+    bit          clean;
+  } test_count_t;
+
   // Where a sine-BOC channel stands in its recovery sequence
   typedef enum int {
     REC_TRACK,
@@ -74,9 +81,17 @@ package spt_lp_model_pkg;
     logic [7:0]                 kappa;
     longint                     energy;
     longint                     energy_avg;
-    bit                         energy_pass;
-    bit                         side_high;
-    int unsigned                side_count;
+    longint                     early_avg;
+    longint                     late_avg;
+    bit                         energy_bad;
+    bit                         energy_good;
+    bit                         watchdog_bad;
+    bit                         watchdog_good;
+    test_count_t                energy_test;
+    test_count_t                watchdog;
+    int unsigned                settle_count;
+    logic signed [15:0]         slip_avg;
+    bit                         slip_flag;
     bit                         reported;
     rec_phase_e                 phase;
     rec_trigger_e               trigger;
@@ -228,6 +243,23 @@ package spt_lp_model_pkg;
     return 32'(distance);
   endfunction
 
+  // Fail and pass counts and the clean bit of one test after a dump; a settling test never fails
+  function automatic test_count_t count_test(input test_count_t test, input bit bad, input bit good,
+                                             input bit settling, input logic [7:0] lock_on);
+    if (bad) begin
+      if (!settling && test.fail < COUNT_MAX) test.fail++;
+      test.pass = 0;
+      test.clean = 1'b0;
+    end else if (good) begin
+      test.fail = 0;
+      if (test.pass < COUNT_MAX) test.pass++;
+      if (test.pass >= lock_on) test.clean = 1'b1;
+    end else begin
+      test.pass = 0;
+    end
+    return test;
+  endfunction
+
   // Per-channel state
   class spt_lp_chan;
     lp_bank_t         bank[2];
@@ -253,17 +285,18 @@ package spt_lp_model_pkg;
     logic [15:0]          cn0;
     bit                   saturation;
     bit                   slip;
+    logic signed [15:0]   slip_avg;
 
     // Sine-BOC monitor
     logic [7:0]           kappa;
     longint               energy_avg;
-    int unsigned          energy_pass_count;
-    int unsigned          energy_fail_count;
-    bit                   energy_tripped;
-    int unsigned          side_count;
+    longint               early_avg;
+    longint               late_avg;
+    test_count_t          energy_test;
+    test_count_t          watchdog;
+    int unsigned          settle_count;
     bit                   reported;
     bit                   side_peak;
-    bit                   side_high;
     int unsigned          lock_run;
 
     // Epoch sample of the dump that last set reported code lock
@@ -297,7 +330,9 @@ package spt_lp_model_pkg;
     int unsigned          held_left;
     bit                   held_lock;
     bit                   held_side;
+    bit                   held_slip;
     bit                   held_seen;
+    bit                   held_boc;
 
     function new();
       bank[0] = '0;
@@ -321,6 +356,7 @@ package spt_lp_model_pkg;
       cn0 = '0;
       saturation = 1'b0;
       slip = 1'b0;
+      slip_avg = '0;
       kappa = '0;
       lock_sample = '0;
       held = 1'b0;
@@ -332,13 +368,12 @@ package spt_lp_model_pkg;
     // Monitor tests and recovery of a new session
     function void clear_boc();
       energy_avg = 0;
-      energy_pass_count = 0;
-      energy_fail_count = 0;
-      energy_tripped = 1'b0;
-      side_count = 0;
+      early_avg = 0;
+      late_avg = 0;
+      clear_tests();
+      settle_count = 0;
       reported = 1'b0;
       side_peak = 1'b0;
-      side_high = 1'b0;
       lock_run = 0;
       phase = REC_TRACK;
       wait_armed = 1'b0;
@@ -353,6 +388,12 @@ package spt_lp_model_pkg;
       failed_sweeps = 0;
       unlocked_recoveries = 0;
       failed = 1'b0;
+    endfunction
+
+    // Counts and clean bits of both tests
+    function void clear_tests();
+      energy_test = '{fail: 0, pass: 0, clean: 1'b0};
+      watchdog = '{fail: 0, pass: 0, clean: 1'b0};
     endfunction
 
     // Counts of the recovery events of a session, kept past its end for messages
@@ -531,12 +572,13 @@ package spt_lp_model_pkg;
       end
     endfunction
 
-    // Write out a held sine-BOC record; early release sets the side-peak flag
+    // Write out a held record; early release sets the side-peak flag of a sine-BOC record
     function void release_held(spt_lp_chan ch, bit early);
       meas_rec_t mrec;
       mrec = ch.held_rec;
       mrec.flags[FLAG_CODE_LOCK] = ch.held_lock;
-      mrec.flags[FLAG_SIDE_PEAK] = ch.held_side | early;
+      mrec.flags[FLAG_SIDE_PEAK] = ch.held_boc && (ch.held_side || early);
+      mrec.flags[FLAG_CYCLE_SLIP] = ch.held_slip;
       released.push_back(mrec);
       ch.held = 1'b0;
       if (early) releases_early++;
@@ -577,15 +619,13 @@ package spt_lp_model_pkg;
 
       // Lock time at S, which a held record keeps whatever its window finds
       mrec.lock_time = mrec.flags[FLAG_CODE_LOCK] ? lock_time(ch.lock_sample, rec.sample) : 32'd0;
-      if (!boc) begin
-        released.push_back(mrec);
-        return;
+      if (boc) begin
+        mrec.flags[FLAG_SIDE_PEAK] = ch.side_peak;
+        mrec.flags[FLAG_RECOVERY] = ch.phase != REC_TRACK;
+        mrec.flags[15:8] = ch.kappa;
       end
 
-      // Sine-BOC: hold the record for the window of dumps behind it
-      mrec.flags[FLAG_SIDE_PEAK] = ch.side_peak;
-      mrec.flags[FLAG_RECOVERY] = ch.phase != REC_TRACK;
-      mrec.flags[15:8] = ch.kappa;
+      // Hold the record for the window of dumps behind it
       if (ch.held) release_held(ch, 1'b1);
       if (window == 0) begin
         released.push_back(mrec);
@@ -596,7 +636,9 @@ package spt_lp_model_pkg;
       ch.held_left = window;
       ch.held_lock = mrec.flags[FLAG_CODE_LOCK];
       ch.held_side = 1'b0;
+      ch.held_slip = mrec.flags[FLAG_CYCLE_SLIP];
       ch.held_seen = 1'b0;
+      ch.held_boc = boc;
     endfunction
 
     // Discriminators, monitor, filters and the NCO update of one dump
@@ -621,6 +663,9 @@ package spt_lp_model_pkg;
       logic [7:0] lock_on;
       logic [7:0] lock_off;
       logic [15:0] pli_thr;
+      logic [3:0] slip_shift;
+      logic signed [16:0] slip_diff;
+      bit slip_flag;
       longint unsigned pw;
       longint unsigned nf;
       logic signed [79:0] lhs;
@@ -644,7 +689,6 @@ package spt_lp_model_pkg;
       logic [31:0] pcf_e;
       logic [31:0] pcf_l;
       longint energy;
-      bit energy_pass;
       bit energy_trip;
       bit watchdog_trip;
       bit started;
@@ -658,6 +702,7 @@ package spt_lp_model_pkg;
       lock_on = cfg[LPW_MON0][23:16];
       lock_off = cfg[LPW_MON0][31:24];
       pli_thr = cfg[LPW_MON1][15:0];
+      slip_shift = cfg[LPW_MON0][15:12];
       if (boc && ch.first) ch.kappa = cfg[LPW_KAPPA][7:0];
 
       // Magnitudes and angle
@@ -749,23 +794,32 @@ package spt_lp_model_pkg;
         ch.cn0 = 16'(cn0_wide);
       end
 
-      // Saturation and cycle slips since the previous record
+      // Saturation since the previous record
       if (rec.sat != '0) ch.saturation = 1'b1;
-      if (carrier_before && (pe < 0 ? -int'(pe) : int'(pe)) >= (int'(cfg[LPW_MON2][31:24]) << 8))
-        ch.slip = 1'b1;
+
+      // Average the phase error while carrier lock stood before the dump, and flag slips on it
+      if (ch.first || !carrier_before) begin
+        ch.slip_avg = '0;
+      end else begin
+        slip_diff = 17'(pe) - 17'(ch.slip_avg);
+        ch.slip_avg = ch.slip_avg + 16'(slip_diff >>> slip_shift);
+      end
+      slip_flag = carrier_before
+                  && (ch.slip_avg < 0 ? -int'(ch.slip_avg) : int'(ch.slip_avg))
+                     >= (int'(cfg[LPW_MON2][31:24]) << 8);
+      if (slip_flag) ch.slip = 1'b1;
 
       // Sine-BOC monitor tests, reported lock and recovery
       last.trigger = TRIGGER_NONE;
       reported_before = ch.reported;
       energy = 0;
-      energy_pass = 1'b0;
       energy_trip = 1'b0;
       watchdog_trip = 1'b0;
       started = 1'b0;
       step = '0;
       recovering = 1'b0;
       if (boc) begin
-        monitor_boc(ch, cfg, rec, mag_p, energy, energy_pass, energy_trip, watchdog_trip);
+        monitor_boc(ch, cfg, rec, nf, energy, energy_trip, watchdog_trip);
         sequence_recovery(ch, cfg, present, lock_before, energy_trip, watchdog_trip, energy,
                           started, recovering, step);
 
@@ -775,10 +829,17 @@ package spt_lp_model_pkg;
           ch.lock_run = 0;
         end
 
-        // Clear the watchdog after the dump that starts a recovery has been judged
-        if (started) ch.side_count = 0;
+        // Clear both tests once the dump that starts a recovery has been judged
+        if (started) begin
+          ch.clear_tests();
+          ch.side_peak = 1'b1;
+        end
       end else begin
         ch.reported = ch.code_lock;
+        last.energy_bad = 1'b0;
+        last.energy_good = 1'b0;
+        last.watchdog_bad = 1'b0;
+        last.watchdog_good = 1'b0;
       end
       if (ch.reported && !reported_before) ch.lock_sample = rec.sample;
 
@@ -840,9 +901,13 @@ package spt_lp_model_pkg;
       last.kappa = ch.kappa;
       last.energy = energy;
       last.energy_avg = ch.energy_avg;
-      last.energy_pass = energy_pass;
-      last.side_high = ch.side_high;
-      last.side_count = ch.side_count;
+      last.early_avg = ch.early_avg;
+      last.late_avg = ch.late_avg;
+      last.energy_test = ch.energy_test;
+      last.watchdog = ch.watchdog;
+      last.settle_count = ch.settle_count;
+      last.slip_avg = ch.slip_avg;
+      last.slip_flag = slip_flag;
       last.reported = ch.reported;
       last.phase = ch.phase;
       last.code_step = step;
@@ -850,9 +915,10 @@ package spt_lp_model_pkg;
 
       // A held record counts this dump, and goes out after WINDOW of them. Its code-lock
       // flag stays the marker's until the first window dump replaces it.
-      if (boc && ch.held) begin
+      if (ch.held) begin
         ch.held_lock = (ch.held_lock || !ch.held_seen) && ch.reported;
-        ch.held_side |= ch.side_peak;
+        ch.held_side |= boc && ch.side_peak;
+        ch.held_slip |= slip_flag;
         ch.held_seen = 1'b1;
         ch.held_left--;
         if (ch.held_left == 0) release_held(ch, 1'b0);
@@ -880,92 +946,115 @@ package spt_lp_model_pkg;
       stat.cn0 = ch.cn0;
     endfunction
 
-    // Energy test, side-peak watchdog, reported lock and the side-peak flag of one dump
+    // Energy test, side-peak watchdog, settling, reported lock and the side-peak flag of one dump
     function void monitor_boc(spt_lp_chan ch, lp_bank_t cfg, dump_rec_t rec,
-                              logic [MAG_W-1:0] mag_p, output longint energy,
-                              output bit energy_pass, output bit energy_trip,
-                              output bit watchdog_trip);
+                              longint unsigned nf, output longint energy,
+                              output bit energy_trip, output bit watchdog_trip);
       longint q_early;
       longint q_late;
+      longint early_power;
+      longint late_power;
       logic [7:0] lock_on;
       logic [7:0] lock_off;
+      logic [7:0] wd_limit;
       logic [3:0] avg_shift;
-      logic signed [79:0] lhs;
-      logic signed [79:0] rhs;
-      longint side;
-      bit side_high;
-      int unsigned fail_before;
-      int unsigned side_before;
+      logic signed [79:0] threshold;
+      logic signed [79:0] level;
+      bit tracking;
+      bit settling;
+      bit energy_bad;
+      bit energy_good;
+      bit watchdog_bad;
+      bit watchdog_good;
+      int unsigned energy_fail_before;
+      int unsigned watchdog_fail_before;
       bit energy_clean;
       bit watchdog_clean;
+      bit above_floor;
       lock_on = cfg[LPW_MON0][23:16];
       lock_off = cfg[LPW_MON0][31:24];
       avg_shift = cfg[LPW_MON0][11:8];
+      wd_limit = cfg[LPW_MON2][23:16];
+      tracking = ch.phase == REC_TRACK;
+      energy_bad = 1'b0;
+      energy_good = 1'b0;
+      watchdog_bad = 1'b0;
+      watchdog_good = 1'b0;
+      energy_trip = 1'b0;
+      watchdog_trip = 1'b0;
 
-      // PCF energy and its average, which starts from zero
+      // PCF energy of the dump, which the sweep uses too
       q_early = pcf_energy_term(rec.acc[CORR_E1], rec.acc[CORR_E2]);
       q_late = pcf_energy_term(rec.acc[CORR_L1], rec.acc[CORR_L2]);
       energy = q_early * q_early + q_late * q_late;
-      if (ch.first) ch.energy_avg = energy >>> avg_shift;
-      else ch.energy_avg = ch.energy_avg + ((energy - ch.energy_avg) >>> avg_shift);
-      lhs = 80'(ch.energy_avg) * 16;
-      rhs = 80'(cfg[LPW_MON2][7:0]) * 80'(ch.prompt_avg);
-      energy_pass = lhs >= rhs;
 
-      // Passing and failing counts, like code lock, from a tripped start at a session's first dump
+      // Seed the averages and start settling at a session's first dump
       if (ch.first) begin
-        ch.energy_tripped = 1'b1;
-        ch.energy_pass_count = 0;
-        ch.energy_fail_count = 0;
+        ch.energy_avg = 0;
+        ch.early_avg = vevl_enable ? longint'(nf) : 0;
+        ch.late_avg = ch.early_avg;
+        ch.clear_tests();
+        ch.settle_count = cfg[LPW_MON1][31:24];
+      end else if (tracking && ch.settle_count != 0) begin
+        ch.settle_count--;
       end
-      fail_before = ch.energy_fail_count;
-      if (energy_pass) begin
-        ch.energy_fail_count = 0;
-        if (ch.energy_pass_count < COUNT_MAX) ch.energy_pass_count++;
-        if (ch.energy_pass_count >= lock_on) ch.energy_tripped = 1'b0;
-      end else begin
-        ch.energy_pass_count = 0;
-        if (ch.energy_fail_count < COUNT_MAX) ch.energy_fail_count++;
-        if (ch.energy_fail_count >= lock_off) ch.energy_tripped = 1'b1;
-      end
+      settling = ch.settle_count != 0;
 
-      // The dump skipped after the second return step leaves the test tripped with no counts
-      if (ch.phase == REC_MOVE_SKIP2) begin
-        ch.energy_tripped = 1'b1;
-        ch.energy_pass_count = 0;
-        ch.energy_fail_count = 0;
-      end
-      energy_clean = !ch.energy_tripped && energy_pass;
-      energy_trip = fail_before < int'(lock_off) && ch.energy_fail_count >= int'(lock_off);
-
-      // Watchdog on the larger of VE and VL against P. Its count stays at 0 while a recovery
-      // is in progress, so the sweep's dumps are not counted.
-      side_high = 1'b0;
-      side_before = ch.side_count;
-      if (vevl_enable) begin
-        side = longint'(magnitude(rec.acc[CORR_VE]));
-        if (longint'(magnitude(rec.acc[CORR_VL])) > side) side = longint'(magnitude(rec.acc[CORR_VL]));
-        side_high = 16 * side > longint'(cfg[LPW_MON2][15:8]) * longint'(mag_p);
-        if (ch.phase != REC_TRACK) begin
-          ch.side_count = 0;
-        end else if (side_high) begin
-          if (ch.side_count < COUNT_MAX) ch.side_count++;
-        end else if (ch.side_count > 0) begin
-          ch.side_count--;
+      // Averages and both tests on tracking dumps only
+      if (tracking) begin
+        ch.energy_avg = ch.energy_avg + ((energy - ch.energy_avg) >>> avg_shift);
+        if (vevl_enable) begin
+          early_power = longint'(magnitude(rec.acc[CORR_VE])) * longint'(magnitude(rec.acc[CORR_VE]));
+          late_power = longint'(magnitude(rec.acc[CORR_VL])) * longint'(magnitude(rec.acc[CORR_VL]));
+          ch.early_avg = ch.early_avg + ((early_power - ch.early_avg) >>> avg_shift);
+          ch.late_avg = ch.late_avg + ((late_power - ch.late_avg) >>> avg_shift);
         end
-      end
-      watchdog_clean = ch.side_count == 0;
-      watchdog_trip = side_before < int'(cfg[LPW_MON2][23:16])
-                      && ch.side_count >= int'(cfg[LPW_MON2][23:16]);
-      ch.side_high = side_high;
 
-      ch.reported = ch.code_lock && energy_clean && watchdog_clean;
-      ch.side_peak = !energy_clean || !watchdog_clean;
+        // Energy: bad below t, good from t + t/4
+        threshold = 80'(cfg[LPW_MON2][7:0]) * 80'(ch.prompt_avg);
+        level = 80'(ch.energy_avg) * 16;
+        energy_bad = level < threshold;
+        energy_good = level >= threshold + (threshold >>> 2);
+
+        // Watchdog: bad above t, good up to t - t/4
+        threshold = 80'(cfg[LPW_MON2][15:8]) * 80'(ch.prompt_avg);
+        level = 80'(ch.early_avg > ch.late_avg ? ch.early_avg : ch.late_avg) * 16;
+        watchdog_bad = level > threshold;
+        watchdog_good = level <= threshold - (threshold >>> 2);
+
+        energy_fail_before = ch.energy_test.fail;
+        watchdog_fail_before = ch.watchdog.fail;
+        ch.energy_test = count_test(ch.energy_test, energy_bad, energy_good, settling, lock_on);
+        ch.watchdog = count_test(ch.watchdog, watchdog_bad, watchdog_good, settling, lock_on);
+        energy_trip = energy_fail_before < int'(lock_off) && ch.energy_test.fail >= int'(lock_off);
+        watchdog_trip = watchdog_fail_before < int'(wd_limit) && ch.watchdog.fail >= int'(wd_limit);
+      end
+
+      // The dump skipped after the second return step reseeds the averages, clears the tests
+      // and starts settling again
+      if (ch.phase == REC_MOVE_SKIP2) begin
+        ch.energy_avg = 0;
+        ch.early_avg = vevl_enable ? ch.prompt_avg : 0;
+        ch.late_avg = ch.early_avg;
+        ch.clear_tests();
+        ch.settle_count = cfg[LPW_MON1][31:24];
+      end
+
+      energy_clean = ch.energy_test.clean && ch.settle_count == 0;
+      watchdog_clean = ch.watchdog.clean && ch.settle_count == 0;
+      // C/N0 floor
+      above_floor = ch.cn0 >= {cfg[LPW_REC1][31:24], 8'h00};
+      ch.reported = ch.code_lock && energy_clean && watchdog_clean && above_floor;
+      ch.side_peak = !energy_clean || !watchdog_clean || !above_floor;
       if (ch.reported) begin
         if (ch.lock_run < COUNT_MAX) ch.lock_run++;
       end else begin
         ch.lock_run = 0;
       end
+      last.energy_bad = energy_bad;
+      last.energy_good = energy_good;
+      last.watchdog_bad = watchdog_bad;
+      last.watchdog_good = watchdog_good;
     endfunction
 
     // Recovery triggers and the sweep of one dump; gives the dump's code step
@@ -1007,7 +1096,7 @@ package spt_lp_model_pkg;
 
           // Start on a missed lock, a lost lock or a trip
           if (wait_over) last.trigger = TRIGGER_WAIT;
-          else if (lock_before && !ch.code_lock) last.trigger = TRIGGER_LOST;
+          else if (lock_before && !ch.code_lock && ch.settle_count == 0) last.trigger = TRIGGER_LOST;
           else if (energy_trip) last.trigger = TRIGGER_ENERGY;
           else if (watchdog_trip) last.trigger = TRIGGER_WATCHDOG;
           if (last.trigger != TRIGGER_NONE) begin
@@ -1123,15 +1212,20 @@ package spt_lp_model_pkg;
     function string trace_string();
       return $sformatf({"E=%0d L=%0d P=%0d theta=%0d D=%0d pe=%0d fe=%0d nf=%0d pp=%0d ",
                         "pli=%0d present=%0b first=%0b track=%0b w1=%0d w2=%0d dll=%0d ",
-                        "RE=%0d RL=%0d k=%0d energy=%0d pa=%0d pass=%0b side=%0b w=%0d ",
-                        "reported=%0b phase=%s step=%0d"},
+                        "RE=%0d RL=%0d k=%0d energy=%0d pa=%0d ve=%0d vl=%0d ",
+                        "energy bad/good/fail/pass/clean=%0b%0b/%0d/%0d/%0b ",
+                        "watchdog bad/good/fail/pass/clean=%0b%0b/%0d/%0d/%0b settle=%0d ",
+                        "sa=%0d slip=%0b reported=%0b phase=%s step=%0d"},
                        last.mag_early, last.mag_late, last.mag_prompt, last.theta,
                        last.disc_code, last.phase_err, last.freq_err, last.noise_floor,
                        last.prompt_avg, last.pli, last.present, last.first,
                        last.tracking_set, last.w1, last.w2, last.dll, last.pcf_early,
-                       last.pcf_late, last.kappa, last.energy, last.energy_avg,
-                       last.energy_pass, last.side_high, last.side_count, last.reported,
-                       last.phase.name(), last.code_step);
+                       last.pcf_late, last.kappa, last.energy, last.energy_avg, last.early_avg,
+                       last.late_avg, last.energy_bad, last.energy_good, last.energy_test.fail,
+                       last.energy_test.pass, last.energy_test.clean, last.watchdog_bad,
+                       last.watchdog_good, last.watchdog.fail, last.watchdog.pass,
+                       last.watchdog.clean, last.settle_count, last.slip_avg, last.slip_flag,
+                       last.reported, last.phase.name(), last.code_step);
     endfunction
   endclass
 

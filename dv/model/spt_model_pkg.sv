@@ -41,7 +41,7 @@ package spt_model_pkg;
   // Shadow words: the channel window, then the monitor window
   localparam int unsigned SHADOW_WORDS = CHAN_WORDS + MON_WORDS;
 
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // Slot length bounds for the overrun decision; the margin covers the hand-over latency
   localparam int unsigned SLOT_CYCLES_MIN = 512;
@@ -437,10 +437,12 @@ package spt_model_pkg;
 
     // COMMIT checks on the shadow words
     function bit config_ok(int unsigned c);
-      logic [31:0] mode, code, integ, spacing, kappa, rec0;
+      logic [31:0] mode, code, integ, spacing, kappa, rec0, mon0, mon1;
       longint m, code_len, epoch_len, epochs, integ_epochs, sec_len;
       mode = words[c][W_MODE];
       rec0 = words[c][shadow_index(W_REC0)];
+      mon0 = words[c][CH_MON0 / 4];
+      mon1 = words[c][CH_MON1 / 4];
       code = words[c][W_CODE];
       integ = words[c][W_INTEG];
       spacing = words[c][W_SPACING];
@@ -469,6 +471,9 @@ package spt_model_pkg;
           if (lhs >= rhs) return 1'b0;
         end
         if (!recovery_ok(m, kappa[7:0], rec0)) return 1'b0;
+
+        // Settling must outlast the seed of the energy average
+        if (longint'(mon1[31:24]) < (longint'(1) << mon0[11:8])) return 1'b0;
       end
       if (running[c]) begin
         if (code != committed[c][W_CODE]) return 1'b0;
@@ -480,7 +485,8 @@ package spt_model_pkg;
     endfunction
 
     // Sweep rule of a sine-BOC channel: step inside the PCF half-width at the
-    // pull-in kappa, and (COUNT - 1) steps covering 3 chips
+    // pull-in kappa, and (COUNT - 1) steps covering 3 chips but under 4, so that each half
+    // of the return is a legal code step
     function bit recovery_ok(longint m, logic [7:0] pull, logic [31:0] rec0);
       longint k, step, count;
       k = longint'(pull);
@@ -488,6 +494,7 @@ package spt_model_pkg;
       count = longint'(rec0[23:16]);
       if (m * step * (512 - k) >= (longint'(1) << 16) * (256 - k)) return 1'b0;
       if ((count - 1) * step < 3 * (longint'(1) << 16)) return 1'b0;
+      if ((count - 1) * step >= 4 * (longint'(1) << 16)) return 1'b0;
       return 1'b1;
     endfunction
 

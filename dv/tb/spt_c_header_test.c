@@ -77,7 +77,7 @@ int spt_c_header_main(int *result)
 
   /* Identify the block */
   value = rd(SPT_VERSION);
-  expect(value == SPT_VERSION_RESET && value == 0x00010000u, "VERSION %08x", value);
+  expect(value == SPT_VERSION_RESET && value == 0x00010100u, "VERSION %08x", value);
   build = rd(SPT_BUILD);
   expect(SPT_FIELD_GET(SPT_BUILD_NUM_ENGINES, build) == (unsigned)sv_value("num_engines"),
          "BUILD %08x: NUM_ENGINES", build);

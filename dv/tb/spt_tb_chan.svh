@@ -192,8 +192,8 @@ class spt_chan extends spt_truth;
     cfg[CH_KAPPA / 4] = '0;
     // SIG_THR 3.0, AVG_SHIFT 2, LOCK_ON 3, LOCK_OFF 4
     cfg[CH_MON0 / 4] = {8'd4, 8'd3, 4'd0, 4'd2, 8'd48};
-    // PLI_THR 0.08 cycle
-    cfg[CH_MON1 / 4] = 32'd5243;
+    // PLI_THR 0.08 cycle; SETTLE 8, at least 2^AVG_SHIFT, which COMMIT needs for sine-BOC
+    cfg[CH_MON1 / 4] = {8'd8, 8'd0, 16'd5243};
     set_monitor_defaults();
     set_gains(CH_COEF_TRACK / 4, fast && track.dll_prop > 0.0 ? gains_track_fast() : track, slope);
     set_gains(CH_COEF_WIDE / 4, wide, slope);
@@ -407,15 +407,17 @@ class spt_chan extends spt_truth;
   // Monitor of a sine-BOC channel. The energy test passes at the main peak with
   // E/P^2 of 0.72 (M 2) and 0.18 (M 4) against 0 on a side peak, so its threshold
   // is 0.375 and 0.0625. For M 6 and above the main peak gives under 1/16 and the
-  // test is left open (0). VE and VL read 1 - 1/M of P on the main peak and more
-  // than P on a side peak, so the watchdog threshold is 1.0. Far from the signal
-  // about two dumps in three are side-high, so WAIT grows with the sweep to let
-  // the watchdog count drain after a return.
+  // test is left open (0). The watchdog compares average powers: VE and VL carry
+  // ((M - 1) / M)^2 of the prompt power on the main peak and more than it on a
+  // side peak, so the threshold is 1.0 up to M 4 and higher above, where the
+  // main-peak ratio nears the good edge of 0.75. Settling covers eight dumps,
+  // twice 2^AVG_SHIFT. WAIT grows with the sweep.
   function void set_boc_monitor();
-    int unsigned energy_thr, rec_step, count, pull, wait_dumps;
+    int unsigned energy_thr, wd_thr, rec_step, count, pull, wait_dumps;
     energy_thr = boc_m == 2 ? 6 : (boc_m == 4 ? 1 : 0);
-    cfg[W_MON2] = {8'd51, 8'd3, 8'd16, 8'(energy_thr)};
-    cfg[CH_MON1 / 4] = {8'd0, 8'd1, 16'd5243};
+    wd_thr = boc_m <= 4 ? 16 : (boc_m == 6 ? 20 : 24);
+    cfg[W_MON2] = {8'd51, 8'd3, 8'(wd_thr), 8'(energy_thr)};
+    cfg[CH_MON1 / 4] = {8'd8, 8'd1, 16'd5243};
 
     // Widest sweep step under the half-width at the pull-in kappa, covering 3 chips
     pull = cfg[CH_KAPPA / 4][7:0];
@@ -428,20 +430,24 @@ class spt_chan extends spt_truth;
     cfg[W_REC1] = {8'd0, 8'd4, 8'd10, 8'(wait_dumps)};
   endfunction
 
-  // Monitor settings the specification recommends for 1 ms integrations
+  // Monitor settings the specification recommends for 1 ms integrations in the
+  // build with VE and VL; the sine-BOC fields are ignored for BPSK-R. The
+  // recommendations stop at M 4, so M 6 and above keep the watchdog threshold of
+  // set_boc_monitor, above their main-peak power ratio. The tests take a record
+  // about every integration, far more often than the 24 integrations that the
+  // recommended WINDOW needs, so WINDOW stays at one dump.
   function void set_recommended_monitor();
-    int unsigned pull, rec_step, count;
-    cfg[CH_MON0 / 4] = {8'd8, 8'd4, 4'd0, 4'd3, 8'd40};
-    cfg[CH_MON1 / 4] = {8'd0, 8'd1, 16'd5243};
-    cfg[W_MON2] = {8'd51, 8'd4, 8'(boc_m == 2 ? 20 : 16), 8'(boc_m == 2 ? 6 : (boc_m == 4 ? 1 : 0))};
+    int unsigned rec_step, count, wd_thr;
+    wd_thr = boc_m <= 4 ? 16 : (boc_m == 6 ? 20 : 24);
+    cfg[CH_MON0 / 4] = {8'd8, 8'd4, 4'd2, 4'd3, 8'd40};
+    cfg[CH_MON1 / 4] = {8'd32, 8'd1, 16'd5243};
+    cfg[W_MON2] = {8'(scn.pilot ? 41 : 28), 8'd8, 8'(wd_thr), 8'(boc_m == 2 ? 3 : (boc_m == 4 ? 1 : 0))};
 
-    // Widest sweep step under the half-width at the pull-in kappa, fewest offsets over 3 chips
-    pull = cfg[CH_KAPPA / 4][7:0];
-    rec_step = boc_m == 0 ? 12288 : (65536 * (256 - pull) - 1) / (boc_m * (512 - pull));
-    if (rec_step > 12288) rec_step = 12288;
+    // 0.75 of the half-width at kappa 0 for M 2 and half of it above, fewest offsets over 3 chips
+    rec_step = boc_m <= 2 ? 12288 : 16384 / boc_m;
     count = (3 * 65536 + rec_step - 1) / rec_step + 1;
     cfg[W_REC0] = {4'd3, 4'd4, 8'(count), 16'(rec_step)};
-    cfg[W_REC1] = {8'd0, 8'd10, 8'd20, 8'd30};
+    cfg[W_REC1] = {8'd0, 8'd10, 8'd20, 8'd80};
   endfunction
 
   // Code phase of the truth that puts an integration boundary half a sample

@@ -120,7 +120,7 @@ function automatic spt_test make_test(string name, spt_env env);
       return boc_track;
     end
     "boc61_track": begin
-      boc_track = new(env, name, 6, 1, 20.0e6, 63, 2, 1.0 / 32.0, 25, 7000, blocks != 0 ? blocks : 260);
+      boc_track = new(env, name, 6, 1, 20.0e6, 63, 2, 1.0 / 32.0, 25, 7000, blocks != 0 ? blocks : 300);
       return boc_track;
     end
     "boc105_track": begin

@@ -249,13 +249,11 @@ class spt_test_loop_dyn extends spt_test_boc;
       ch.sig.doppler_rate_after = ramp_after_hz_s;
     end
     // Monitor as recommended for 1 ms, but for LOCK_ON. Carrier lock, and with
-    // it the switch to the track set, follows LOCK_ON phase-good dumps.
-    // SLIP_THR stays at 0.2 cycle for every signal. At 40 dB-Hz the prompt
-    // reaches the loop processor with C/N0 T near 8.5 after the filter and the
-    // quantizer, and noise alone passes 0.2 cycle on about 1e-4 of dumps, so
-    // a few percent of runs flag one false slip. BPSK-R(10) through 4 MHz has
-    // C/N0 T of 3.7, where the rate is 0.6 to 0.8%, and still 0.1% at 0.24
-    // cycle, the highest threshold below the Costas range of 0.25.
+    // it the switch to the track set, follows LOCK_ON phase-good dumps. The
+    // slip test averages the phase error over about four dumps (SLIP_SHIFT 2)
+    // against 0.160 cycle for a pilot and 0.109 cycle for a data channel.
+    // BPSK-R(10) through 4 MHz reaches the loop processor with C/N0 T of 3.7,
+    // close to the 3.2 of 35 dB-Hz for which those thresholds are set.
     recommended_monitor(ch);
     ch.cfg[CH_MON0 / 4][23:16] = 8'(lock_on);
     design_coefs(ch, CH_COEF_TRACK / 4, track, m != 0 ? ch.slope_track : ch.slope);
@@ -297,8 +295,8 @@ class spt_test_loop_dyn extends spt_test_boc;
                       (1.0 + chans[k].sig.doppler_at(real'(s.sample)) / chans[k].sig.carrier_freq);
           s.residual_cps = truth_cps - nominal_cps - aid_cps;
           s.side_peak = lp.side_peak;
-          s.watchdog = lp.side_count != 0;
-          s.energy = lp.energy_tripped || lp.energy_fail_count != 0;
+          s.watchdog = !lp.watchdog.clean;
+          s.energy = !lp.energy_test.clean;
           states[c].push_back(s);
         end
       end

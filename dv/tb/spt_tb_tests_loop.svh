@@ -456,19 +456,5 @@ endfunction
 // Monitor settings the specification recommends for integrations of 1 ms; the
 // sine-BOC fields are ignored for BPSK-R
 function automatic void recommended_monitor(spt_chan ch);
-  int unsigned energy_thr, wd_thr, rec_step, count, pull, m;
-  m = ch.boc_m != 0 ? ch.boc_m : 2;
-  energy_thr = m == 2 ? 6 : (m == 4 ? 1 : 0);
-  wd_thr = m == 2 ? 20 : 16;
-  ch.cfg[CH_MON0 / 4] = {8'd8, 8'd4, 4'd0, 4'd3, 8'd40};
-  ch.cfg[CH_MON1 / 4] = {8'd0, 8'd1, 16'd5243};
-  ch.cfg[W_MON2] = {8'd51, 8'd4, 8'(wd_thr), 8'(energy_thr)};
-
-  // Widest sweep step under the half-width at the pull-in kappa, fewest offsets over 3 chips
-  pull = ch.cfg[CH_KAPPA / 4][7:0];
-  rec_step = (65536 * (256 - pull) - 1) / (m * (512 - pull));
-  if (rec_step > 12288) rec_step = 12288;
-  count = (3 * 65536 + rec_step - 1) / rec_step + 1;
-  ch.cfg[W_REC0] = {4'd3, 4'd4, 8'(count), 16'(rec_step)};
-  ch.cfg[W_REC1] = {8'd0, 8'd10, 8'd20, 8'd30};
+  ch.set_recommended_monitor();
 endfunction

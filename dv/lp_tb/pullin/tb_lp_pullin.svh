@@ -59,6 +59,7 @@
     plan.energy_thr = 4;
     plan.wd_thr = 24;
     plan.wd_limit = 8;
+    plan.settle = 8;
     plan.wait_dumps = 80;
     plan.lock_hold = 20;
     plan.dwell = 4;
@@ -110,10 +111,11 @@
       env.error("pull-in: stimulus files do not match the run");
       return;
     end
-    $display("%s: SIG_THR %0d, AVG_SHIFT %0d, LOCK_ON %0d, LOCK_OFF %0d, PLI_THR %0d, WINDOW %0d, ENERGY_THR %0d, WD_THR %0d, WD_LIMIT %0d, SLIP_THR %0d, DWELL %0d, MAX_FAIL %0d, WAIT %0d, LOCK_HOLD %0d, RAMP_HOLD %0d, NBW %0d",
-             label, plan.sig_thr, plan.avg_shift, plan.lock_on, plan.lock_off, plan.pli_thr,
-             plan.window, plan.energy_thr, plan.wd_thr, plan.wd_limit, plan.slip_thr, plan.dwell,
-             plan.max_fail, plan.wait_dumps, plan.lock_hold, plan.ramp_hold, plan.nbw);
+    $display("%s: SIG_THR %0d, AVG_SHIFT %0d, SLIP_SHIFT %0d, LOCK_ON %0d, LOCK_OFF %0d, PLI_THR %0d, WINDOW %0d, SETTLE %0d, ENERGY_THR %0d, WD_THR %0d, WD_LIMIT %0d, SLIP_THR %0d, DWELL %0d, MAX_FAIL %0d, WAIT %0d, LOCK_HOLD %0d, RAMP_HOLD %0d, CN0_FLOOR %0d, NBW %0d",
+             label, plan.sig_thr, plan.avg_shift, plan.slip_shift, plan.lock_on, plan.lock_off,
+             plan.pli_thr, plan.window, plan.settle, plan.energy_thr, plan.wd_thr, plan.wd_limit,
+             plan.slip_thr, plan.dwell, plan.max_fail, plan.wait_dumps, plan.lock_hold,
+             plan.ramp_hold, plan.cn0_floor, plan.nbw);
     $display("pull-in: %0d trials of %0d ms, sine-BOC(1,1) at 40 dB-Hz, Delta 0.2 chip, kappa %0d to %0d / 256, sweep step %0d / 65536 chip over %0d offsets",
              trial_count, dumps, plan.kappa_pull, plan.kappa_track, plan.rec_step, plan.rec_count);
 
@@ -193,6 +195,7 @@
     plan.energy_thr = m == 2 ? 3 : 1;
     plan.wd_thr = 24;
     plan.wd_limit = 100;
+    plan.settle = 16;
     plan.wait_dumps = 255;
     plan.lock_hold = 0;
     plan.ramp_hold = 255;
