@@ -409,6 +409,11 @@ C/N0 0 and no lock.
    Carrier lock counts phase-good dumps with its own presence and absence
    counts and the same two limits, and is cleared at once when code lock is
    cleared.
+#. Armed. The channel is armed after a dump when it was armed before the
+   dump or carrier lock is set after it, and code lock is set after it. No
+   channel is armed before the first dump of a session. A loss of code lock
+   or a session event therefore disarms the channel, and a loss of carrier
+   lock alone does not.
 #. C/N0. With ``sig = pp - nf``, C/N0 is 0 when ``sig <= 0`` or ``nf = 0``.
    Otherwise, with ``L(x) = 256 e + f`` where ``e`` is the position of the
    leading one of ``x`` and ``f`` the eight bits below it (zero-filled),
@@ -472,8 +477,9 @@ PCF discriminator
 
 Kappa ramp
    At the first dump of a session and at the start of a recovery, ``k`` is set
-   to ``KAPPA.PULL``. After each dump, if code lock is reported and has been
-   reported on the last ``REC1.RAMP_HOLD`` dumps in a row, ``k`` becomes
+   to ``KAPPA.PULL``. After each dump, if code lock is clean (see Reported
+   lock below) and has been clean on the last ``REC1.RAMP_HOLD`` dumps in a
+   row, ``k`` becomes
    ``min(k + KAPPA.STEP, KAPPA.TRACK)``. A dump uses the ``k`` that stood
    before it was processed. Records carry the current ``k`` in flag bits
    15:8.
@@ -557,9 +563,19 @@ C/N0 floor
    also withholds lock on the side peaks of signals up to about 44 dB-Hz.
 
 Reported lock
-   Code lock is reported only while presence holds the lock, the tests have
-   settled, both tests are clean, C/N0 is at or above the floor, and no
-   recovery is in progress. The side-peak flag is set on every dump after which
+   Code lock is clean while presence holds the lock, the tests have settled,
+   both tests are clean, C/N0 is at or above the floor, and no recovery is in
+   progress. Code lock is reported only while it is clean and the channel is
+   armed after the dump (see `Lock monitor`_). A DLL that drifts through the ACF's outer lobes after a handover
+   far off the peak can pass both tests for a few records while P is too weak
+   and too unsteady for the PLL to lock, and the channel is not armed there.
+   Because a loss of carrier lock does not disarm the channel, a main-peak
+   channel at low C/N0 keeps reporting code lock when its carrier lock drops
+   for a few dumps. Recovery, ``WAIT``, ``LOCK_HOLD`` and the kappa ramp act
+   on clean lock, not on reported lock. A carrier loop that takes long to pull
+   in after a return (its frequency held from a side peak, for example) then
+   withholds reported lock without starting another sweep, which could not
+   help it. The side-peak flag is set on every dump after which
    either test is not clean or C/N0 is below the floor, and this includes the
    settling dumps and the dumps of a recovery. Because both tests decide on
    averages, a slip to a side peak in mid-track is flagged some dumps after it
@@ -570,15 +586,16 @@ Reported lock
 Cycle slips
    The loop processor averages the signed phase error ``pe`` of the carrier
    discriminators (16 bits signed, cycles times 2^16) into ``sa`` (16 bits
-   signed). ``sa`` is 0 after the first dump of a session and after every
-   dump before which carrier lock was not set. After any other dump
-   ``sa = sa + ((pe - sa) >>> MON0.SLIP_SHIFT)``, with the difference formed
-   in 17 bits signed. The result always lies between the old ``sa`` and
-   ``pe``, so it never overflows. A dump flags a cycle slip when carrier lock
-   was set before it and ``|sa| >= MON2.SLIP_THR << 8`` after it. A
-   ``SLIP_SHIFT`` of 0 gives the single-dump rule ``|pe| >= SLIP_THR << 8``.
-   The record flag is the OR of the flags since the channel's previous record.
-   This applies to BPSK-R channels too.
+   signed) while the channel is armed (see `Lock monitor`_). ``sa`` is 0
+   after the first dump of a session
+   and after every dump before which the channel was not armed. After any
+   other dump ``sa = sa + ((pe - sa) >>> MON0.SLIP_SHIFT)``, with the
+   difference formed in 17 bits signed. The result always lies between the
+   old ``sa`` and ``pe``, so it never overflows. A dump flags a cycle slip
+   when the channel was armed before it and ``|sa| >= MON2.SLIP_THR << 8``
+   after it. A ``SLIP_SHIFT`` of 0 gives the single-dump rule
+   ``|pe| >= SLIP_THR << 8``. The record flag is the OR of the flags since
+   the channel's previous record. This applies to BPSK-R channels too.
 
    The average is signed because a slip moves the phase error in one direction
    over many dumps while the noise changes sign. A Costas discriminator sees a
@@ -586,8 +603,15 @@ Cycle slips
    error towards zero, so a data channel needs a lower ``SLIP_THR`` than a
    pilot channel.
 
+   A slip raises the phase-lock indicator, and carrier lock is often lost
+   some eight to ten dumps after it, before the average has passed the
+   threshold. Because only a loss of code lock disarms the channel, the
+   average runs on through that loss, and the slip is still flagged. A loss
+   of carrier lock is not itself a slip flag, because noise at 35 dB-Hz
+   clears carrier lock far more often than the slip target allows.
+
 Recovery
-   Recovery starts on a tracking dump when code lock has not been reported
+   Recovery starts on a tracking dump when code lock has not been clean
    within ``REC1.WAIT`` dumps of the first dump of a session or of the end of
    the last recovery, when code lock is lost, or when the energy test or the
    watchdog trips. Code lock is lost on a dump whose absence count reaches
@@ -622,7 +646,7 @@ Recovery
    at once. A sweep without such an offset fails and the sweep starts again.
    The channel goes idle with cause RECOVERY_FAILED, and raises the interrupt,
    when ``REC0.MAX_FAIL`` sweeps in a row have failed, or when that many
-   recoveries in a row ended without code lock being reported for
+   recoveries in a row ended without code lock being clean for
    ``REC1.LOCK_HOLD`` dumps in between.
 
    ``REC0.STEP`` must be narrower than the PCF half-width at the pull-in
@@ -708,11 +732,11 @@ Recommended monitor settings
         - 3 for M = 2, 1 for M = 4, 0 above, and 6 for M = 2 in a build without VE and VL
         - Bad below 0.1875 of ``pp`` for M = 2 (0.375 without VE and VL) and 0.0625 for M = 4, and the test is open above M = 4
       * - ``MON2.WD_THR``, ``MON2.WD_LIMIT``
-        - 16, 8 for M = 2 and 4
+        - 16, 8 for M = 2 and 4, and none for M of 6 and above
         - Bad when the larger of ``ve`` and ``vl`` exceeds ``pp``, good below 0.75 of it. Not supported for M of 6 and above (see below)
       * - ``MON2.SLIP_THR``
-        - 41 for a pilot channel, 28 for a data channel
-        - A slip is an averaged phase error of 0.160 or 0.109 cycle or more
+        - 41 for a pilot channel, 30 for a data channel
+        - A slip is an averaged phase error of 0.160 or 0.117 cycle or more
       * - ``REC0.STEP``
         - 12,288 for M = 2, ``floor(2^14 / M)`` above
         - 0.75 of the PCF half-width at kappa 0 for M = 2 and half of it above, so that a return one step off keeps P, VE and VL away from their nulls
@@ -723,8 +747,8 @@ Recommended monitor settings
         - 4, 3
         -
       * - ``REC1.WAIT``, ``REC1.LOCK_HOLD``, ``REC1.RAMP_HOLD``
-        - 80, 20, 10
-        -
+        - 80, 20, 10, and a ``WAIT`` of 160 for sine-BOC in a build without VE and VL
+        - ``WAIT`` covers settling and the pull-in after a return one sweep step off
       * - ``REC1.CN0_FLOOR``
         - 0, and 38 for sine-BOC in a build without VE and VL
         - Lock withheld below 38 dB-Hz where the energy test alone cannot separate the peaks
@@ -780,7 +804,13 @@ Recommended monitor settings
    11 dumps and at most 19 at 40 dB-Hz, where the floor acts, and after a
    median of 22 to 24 dumps and at most 30 from 43 to 50 dB-Hz, where the
    energy test alone finds it. This build therefore uses a ``WINDOW`` of 64
-   and a measurement period above 64 integrations.
+   and a measurement period above 64 integrations. Its sixteen-dump energy
+   average starts from 0 at a return and falls while the DLL pulls in, so
+   lock is reported later than in the default build. After a return 0.1875
+   chip (one sweep step) off the peak at 40 dB-Hz, the first reported lock
+   comes after a median of 94 dumps and at most 129, and a ``WAIT`` of 80
+   would start a new recovery on most such returns. The build therefore uses
+   a ``WAIT`` of 160.
 
    With the settings above and sine-BOC(1,1) held still on its main peak in
    the default build, the fraction of flagged dumps is below 0.1% at 35 dB-Hz
@@ -792,11 +822,40 @@ Recommended monitor settings
    dump after settling and trips ``WD_LIMIT`` dumps later, so a handover there
    ends in a recovery without a dump reported as code lock. After a code step
    of Ts in mid-track at 40 dB-Hz, the side-peak flag is set after a median of
-   5 dumps and at most 9, and at most 15 at 35 dB-Hz. A data channel at 40
-   dB-Hz flags a carrier step of 0.3 cycle within 21 dumps and a pilot channel
-   within 6. ``WINDOW`` covers both latencies, so the measurement period must
-   exceed 24 integrations. Noise alone at 35 dB-Hz flags a cycle slip on about
-   6 in 100,000 dumps of a data channel and 2 in 100,000 of a pilot channel.
+   5 dumps and at most 9, and at most 15 at 35 dB-Hz. A pilot channel at 40
+   dB-Hz flags a carrier step of 0.3 cycle within 6 dumps, and a data channel
+   that flags it does so within 24. ``WINDOW`` covers these latencies, so the
+   measurement period must exceed 24 integrations. With a 15 Hz third-order
+   PLL, noise alone at 35 dB-Hz flags a cycle slip on up to 3 in 100,000
+   dumps of a pilot channel and 7 to 11 in 100,000 of a data channel.
+
+   A sine-BOC(1,1) pilot handed over 1.0 chip off at about 65 dB-Hz can hold
+   the code 0.86 to 0.88 chip off the main peak for a few records, where the
+   watchdog ratio is below 0.75 and the energy ratio lies between 0.1875 and
+   0.375. An ``ENERGY_THR`` of 6 would reject that lock but flags about 85% of
+   main-peak dumps at 35 dB-Hz and 10% at 40 dB-Hz. The carrier loop has not
+   locked there, so the armed condition of `Reported lock` withholds code lock
+   instead.
+
+   Some targets are not met with these settings:
+
+   * Cycle slips on data channels. The testbench's Costas loops carry a static
+     phase error of up to about 0.03 cycle, and the error of a 0.3-cycle step
+     decays within about ten dumps, so the average of some steps peaks just
+     below the threshold. At 40 dB-Hz 59 of 64 steps are flagged on sine-BOC
+     and on BPSK-R data channels, against every step. At 35 dB-Hz noise alone
+     flags 7 to 11 dumps in 100,000 on a data channel, at the target of 1 in
+     10,000. A ``SLIP_THR`` of 28 flags 63 and 61 of 64 steps but about 2
+     dumps in 10,000 in noise, and no threshold of this average meets both.
+   * At 35 dB-Hz a data channel can lose code lock by presence after real
+     cycle slips and start a recovery on the main peak (1 of 64 channels in
+     600 dumps).
+   * At 35 dB-Hz in the default build, 58 of 64 channels handed over on a side
+     peak end on the main peak, against 98%. Four of the others go idle
+     after repeated recoveries, most of them started by the watchdog or by a
+     loss of presence.
+   * At 35 dB-Hz the build without VE and VL reports no code lock (see
+     above).
 
    ``SETTLE`` covers a return one sweep step off the peak. There the watchdog
    ratio is close to 1, and a first-order DLL of 4 Hz at kappa 0 brings it

@@ -53,6 +53,7 @@ module spt_mon
     logic                  reported;
     logic                  side_peak;
     logic signed [ANGLE_W-1:0] slip_avg;
+    logic                      carrier_armed;
   } mon_state_t;
 
   // Log code L(x) = 256 e + f, e the leading one position and f the eight bits below it
@@ -119,6 +120,8 @@ module spt_mon
   logic        [       ANGLE_W:0] slip_abs_5;
   logic                           slip_dump_q          [          6:15];
   logic        [NUM_CHANNELS-1:0] slip_q;
+  logic                           carrier_armed_q      [          4:13];
+  logic                           carrier_armed_next;
   logic                           settling_13;
   logic                           floor_ok_13;
   logic                           rec_returning_4;
@@ -133,6 +136,7 @@ module spt_mon
   logic                           side_trip_13;
   logic                           clean_13;
   logic                           reported_13;
+  logic                           clean_lock_13;
   logic                           rec_recovering_2;
   logic                           rec_recovering_13;
   logic                           rec_returning_12;
@@ -289,12 +293,20 @@ module spt_mon
       .square(power_3)
   );
 
-  // sa = sa + ((pe - sa) >>> SLIP_SHIFT) after a dump with carrier lock before it, else 0.
+  // Read the armed bit, clear on the first dump of a session
+  always_ff @(posedge clk) begin
+    carrier_armed_q[4] <= !first_q[3] && ram_rdata.carrier_armed;
+    for (int s = 5; s <= 13; s++) begin
+      carrier_armed_q[s] <= carrier_armed_q[s-1];
+    end
+  end
+
+  // sa = sa + ((pe - sa) >>> SLIP_SHIFT) after a dump with the channel armed before it, else 0.
   // The sum lies between sa and pe, so it is formed in the width of sa.
   always_ff @(posedge clk) begin
     slip_diff_4 <= (ANGLE_W + 1)'(phase_error_q[3]) - (ANGLE_W + 1)'(ram_rdata.slip_avg);
     slip_old_4  <= ram_rdata.slip_avg;
-    if (first_q[4] || !locks_q[4].carrier_lock) begin
+    if (first_q[4] || !carrier_armed_q[4]) begin
       slip_avg_q[5] <= '0;
     end else begin
       slip_avg_q[5] <= slip_old_4 + ANGLE_W'(slip_diff_4 >>> slip_shift_q[4]);
@@ -304,12 +316,12 @@ module spt_mon
     end
   end
 
-  // A dump slips when carrier lock was set before it and |sa| >= SLIP_THR << 8 after it
+  // A dump slips when the channel was armed before it and |sa| >= SLIP_THR << 8 after it
   assign slip_abs_5 = slip_avg_q[5][ANGLE_W-1] ? -(ANGLE_W + 1)'(slip_avg_q[5])
                                                : (ANGLE_W + 1)'(slip_avg_q[5]);
 
   always_ff @(posedge clk) begin
-    slip_dump_q[6] <= locks_q[5].carrier_lock && (slip_abs_5 >= {1'b0, slip_thr_q[5], 8'b0});
+    slip_dump_q[6] <= carrier_armed_q[5] && (slip_abs_5 >= {1'b0, slip_thr_q[5], 8'b0});
     for (int s = 7; s <= 15; s++) begin
       slip_dump_q[s] <= slip_dump_q[s-1];
     end
@@ -540,6 +552,10 @@ module spt_mon
     end
   end
 
+  // Arm the channel at carrier lock and keep it armed through a loss of carrier lock, so that a
+  // slip that clears carrier lock keeps its average. Only a loss of code lock disarms it.
+  assign carrier_armed_next = (carrier_armed_q[13] || carrier_lock_next) && locks_q[13].code_lock;
+
   // Scale the log ratio to dB-Hz with the offset added, and clamp. The offset went in as a
   // multiple of 256 ahead of the shift, which keeps the clamp stage free of an adder.
   assign cn0_wide = CN0_WIDE_W'(q_scaled_13 >>> 8);
@@ -558,11 +574,16 @@ module spt_mon
   assign floor_ok_13 = (cn0_floor_q[13] == '0)
                     || (cn0_valid_q[13] && (q_scaled_13 >= $signed({3'b0, cn0_floor_q[13], 16'b0})));
 
-  // Report code lock only while both sine-BOC tests are clean and settled, C/N0 is at or above
-  // the floor and no recovery runs. A dump that starts a recovery has already lost reported
+  // Hold sine-BOC code lock clean only while both tests are clean and settled, C/N0 is at or
+  // above the floor and no recovery runs. A dump that starts a recovery has already lost clean
   // lock, so the phase before it is enough.
   assign clean_13 = energy_clean_13 && side_clean_13 && floor_ok_13;
-  assign reported_13 = locks_q[13].code_lock && (!boc_q[13] || (clean_13 && !rec_recovering_13));
+  assign clean_lock_13 = locks_q[13].code_lock &&
+      (!boc_q[13] || (clean_13 && !rec_recovering_13));
+
+  // Report sine-BOC code lock only while the channel is also armed. Recovery, WAIT and the kappa
+  // ramp act on clean lock, so a carrier loop that pulls in slowly after a return starts no sweep.
+  assign reported_13 = clean_lock_13 && (!boc_q[13] || carrier_armed_next);
 
   always_ff @(posedge clk) begin
     state_14 <= '{
@@ -580,7 +601,8 @@ module spt_mon
         sat: state_sat_q[13],
         reported: reported_13,
         side_peak: boc_q[13] && !clean_13,
-        slip_avg: slip_avg_q[13]
+        slip_avg: slip_avg_q[13],
+        carrier_armed: carrier_armed_next
     };
     reported_15 <= state_14.reported;
     lock_rise_14 <= reported_13 && !reported_before_q[13];
@@ -664,7 +686,7 @@ module spt_mon
       .present_13     (present_13),
       .lock_before_13 (lock_before_q[13]),
       .code_lock_13   (locks_q[13].code_lock),
-      .reported_13    (reported_13),
+      .clean_lock_13  (clean_lock_13),
       .energy_trip_13 (energy_trip_13),
       .side_trip_13   (side_trip_13),
       .settling_13    (settling_13),
@@ -721,7 +743,8 @@ module spt_mon
           sat: 1'b0,
           reported: reported_4,
           side_peak: side_peak_4,
-          slip_avg: slip_old_4
+          slip_avg: slip_old_4,
+          carrier_armed: carrier_armed_q[MARKER_STAGE]
       };
       ram_addr = marker_write ? channel_q[MARKER_STAGE] : channel_q[READ_STAGE];
     end

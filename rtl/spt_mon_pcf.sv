@@ -49,15 +49,11 @@ module spt_mon_pcf
   localparam int unsigned SIDE_W = VEVL_ENABLE ? SQUARE_W : 1;
   localparam int unsigned DIFF_W = ENERGY_W + 1;
   localparam int unsigned SIDE_DIFF_W = SQUARE_W + 1;
-  localparam int unsigned FACTOR_W = 11;
-  localparam int unsigned FACTOR_LOW_W = 6;
-  localparam int unsigned FACTOR_HIGH_W = FACTOR_W - FACTOR_LOW_W;
+  localparam int unsigned FACTOR_W = 8;
   localparam int unsigned POWER_PART_W = 15;
   localparam int unsigned NUM_PARTS = SQUARE_W / POWER_PART_W;
-  localparam int unsigned LOW_PRODUCT_W = POWER_PART_W + FACTOR_LOW_W;
-  localparam int unsigned HIGH_PRODUCT_W = POWER_PART_W + FACTOR_HIGH_W;
-  localparam int unsigned LOW_GAP_W = 2 * POWER_PART_W - LOW_PRODUCT_W;
-  localparam int unsigned HIGH_GAP_W = 2 * POWER_PART_W - HIGH_PRODUCT_W;
+  localparam int unsigned PRODUCT_PART_W = POWER_PART_W + FACTOR_W;
+  localparam int unsigned GAP_W = 2 * POWER_PART_W - PRODUCT_PART_W;
   localparam int unsigned THR_W = 72;
   localparam int unsigned CMP_SPLIT = 36;
   localparam int unsigned COUNT_W = 8;
@@ -71,6 +67,11 @@ module spt_mon_pcf
   localparam int unsigned THR_ENERGY_GOOD = 1;
   localparam int unsigned THR_SIDE = 2;
   localparam int unsigned THR_SIDE_GOOD = 3;
+
+  // Products: ENERGY_THR pp and WD_THR pp, from which the good edges are summed
+  localparam int unsigned NUM_PRODUCTS = 2;
+  localparam int unsigned PRODUCT_ENERGY = 0;
+  localparam int unsigned PRODUCT_SIDE = 1;
 
   typedef struct packed {
     logic [COUNT_W-1:0] pass_count;
@@ -150,8 +151,7 @@ module spt_mon_pcf
   logic        [                  7:0] lock_off_q        [          1:12];
   logic        [                  7:0] wd_limit_q        [          1:12];
   logic        [                  7:0] settle_cfg_q      [           1:4];
-  logic        [         FACTOR_W-1:0] factor_q          [   1:7] [NUM_THR];
-  logic        [         FACTOR_W-1:0] factor_8          [NUM_THR] [NUM_PARTS];
+  logic        [         FACTOR_W-1:0] factor_q          [   1:8] [NUM_PRODUCTS];
   logic                                recovering_q      [          3:12];
   logic                                returning_q       [          5:12];
   pcf_state_t                          ram_rdata;
@@ -189,10 +189,11 @@ module spt_mon_pcf
   logic        [         SQUARE_W-1:0] power_q           [          9:12];
 
   // Thresholds and the tests
-  logic        [    LOW_PRODUCT_W-1:0] thr_low_9         [NUM_THR] [NUM_PARTS];
-  logic        [   HIGH_PRODUCT_W-1:0] thr_high_9        [NUM_THR] [NUM_PARTS];
-  logic        [            THR_W-1:0] thr_sum_9         [NUM_THR];
-  logic        [            THR_W-1:0] thr_carry_9       [NUM_THR];
+  logic        [   PRODUCT_PART_W-1:0] thr_part_9        [NUM_PRODUCTS] [NUM_PARTS];
+  logic        [            THR_W-1:0] product_low_9     [NUM_PRODUCTS];
+  logic        [            THR_W-1:0] product_high_9    [NUM_PRODUCTS];
+  logic        [            THR_W-1:0] thr_a_9           [NUM_THR];
+  logic        [            THR_W-1:0] thr_b_9           [NUM_THR];
   logic        [            THR_W-1:0] thr_11            [NUM_THR];
   compare_t                            energy_bad_12;
   compare_t                            energy_good_12;
@@ -229,10 +230,8 @@ module spt_mon_pcf
     lock_off_q[1]   <= req_lock_off;
     wd_limit_q[1]   <= req_wd_limit;
     settle_cfg_q[1] <= req_settle;
-    factor_q[1][THR_ENERGY] <= FACTOR_W'(req_energy_thr);
-    factor_q[1][THR_ENERGY_GOOD] <= FACTOR_W'(req_energy_thr) * FACTOR_W'(5);
-    factor_q[1][THR_SIDE] <= FACTOR_W'(req_wd_thr);
-    factor_q[1][THR_SIDE_GOOD] <= FACTOR_W'(req_wd_thr) * FACTOR_W'(3);
+    factor_q[1][PRODUCT_ENERGY] <= req_energy_thr;
+    factor_q[1][PRODUCT_SIDE] <= req_wd_thr;
     for (int s = 2; s <= LAST; s++) begin
       channel_q[s] <= channel_q[s-1];
     end
@@ -251,18 +250,8 @@ module spt_mon_pcf
       lock_off_q[s] <= lock_off_q[s-1];
       wd_limit_q[s] <= wd_limit_q[s-1];
     end
-    for (int s = 2; s <= 7; s++) begin
+    for (int s = 2; s <= 8; s++) begin
       factor_q[s] <= factor_q[s-1];
-    end
-  end
-
-  // Copy the factors for each part of pp. One copy drove every part's multiplier, and its
-  // fan-out cost more than 1 ns before the products.
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NUM_THR; k++) begin
-      for (int p = 0; p < NUM_PARTS; p++) begin
-        factor_8[k][p] <= factor_q[7][k];
-      end
     end
   end
 
@@ -457,41 +446,49 @@ module spt_mon_pcf
     end
   end
 
-  // Threshold products in 15-bit parts of pp, each split at bit 6 of the factor. The +3 of the
-  // watchdog's good edge rides in the lowest part, whose product leaves room for it.
+  // Threshold products in 15-bit parts of pp
   always_ff @(posedge clk) begin
-    for (int k = 0; k < NUM_THR; k++) begin
+    for (int k = 0; k < NUM_PRODUCTS; k++) begin
       for (int p = 0; p < NUM_PARTS; p++) begin
-        thr_low_9[k][p] <= LOW_PRODUCT_W'(factor_8[k][p][FACTOR_LOW_W-1:0])
-                         * LOW_PRODUCT_W'(power_avg_8[p*POWER_PART_W+:POWER_PART_W])
-                         + LOW_PRODUCT_W'((k == THR_SIDE_GOOD) && (p == 0) ? 3 : 0);
-        thr_high_9[k][p] <= HIGH_PRODUCT_W'(factor_8[k][p][FACTOR_W-1:FACTOR_LOW_W])
-                          * HIGH_PRODUCT_W'(power_avg_8[p*POWER_PART_W+:POWER_PART_W]);
+        thr_part_9[k][p] <= PRODUCT_PART_W'(factor_q[8][k])
+                          * PRODUCT_PART_W'(power_avg_8[p*POWER_PART_W+:POWER_PART_W]);
       end
     end
   end
 
-  // Sum the eight products of each threshold
+  for (genvar k = 0; k < NUM_PRODUCTS; k++) begin : g_product
+    assign product_low_9[k] = THR_W'({thr_part_9[k][2], GAP_W'(0), thr_part_9[k][0]});
+    assign product_high_9[k] = THR_W'({thr_part_9[k][3], GAP_W'(0), thr_part_9[k][1],
+                                       POWER_PART_W'(0)});
+  end
+
+  // Sum the good edges as t + 4 t and t + 2 t + 3 in carry-save form. The factors 5 and 3
+  // were once folded into an 11-bit factor, whose product missed the clock. The +3 rides in
+  // the two low bits of the shifted high term, which are zero.
+  assign thr_a_9[THR_ENERGY] = product_low_9[PRODUCT_ENERGY];
+  assign thr_b_9[THR_ENERGY] = product_high_9[PRODUCT_ENERGY];
+  assign thr_a_9[THR_SIDE]   = product_low_9[PRODUCT_SIDE];
+  assign thr_b_9[THR_SIDE]   = product_high_9[PRODUCT_SIDE];
+  assign {thr_b_9[THR_ENERGY_GOOD], thr_a_9[THR_ENERGY_GOOD]} = compress({
+      product_high_9[PRODUCT_ENERGY] << 2,
+      product_low_9[PRODUCT_ENERGY] << 2,
+      product_high_9[PRODUCT_ENERGY],
+      product_low_9[PRODUCT_ENERGY]
+  });
+  assign {thr_b_9[THR_SIDE_GOOD], thr_a_9[THR_SIDE_GOOD]} = compress({
+      (product_high_9[PRODUCT_SIDE] << 1) | THR_W'(3),
+      product_low_9[PRODUCT_SIDE] << 1,
+      product_high_9[PRODUCT_SIDE],
+      product_low_9[PRODUCT_SIDE]
+  });
+
   for (genvar k = 0; k < NUM_THR; k++) begin : g_thr
-    logic [3:0][THR_W-1:0] terms;
-    logic [1:0][THR_W-1:0] pair;
-
-    assign terms[0] = THR_W'({thr_low_9[k][2], LOW_GAP_W'(0), thr_low_9[k][0]});
-    assign terms[1] = THR_W'({thr_low_9[k][3], LOW_GAP_W'(0), thr_low_9[k][1], POWER_PART_W'(0)});
-    assign terms[2] = THR_W'({thr_high_9[k][2], HIGH_GAP_W'(0), thr_high_9[k][0],
-                              FACTOR_LOW_W'(0)});
-    assign terms[3] = THR_W'({thr_high_9[k][3], HIGH_GAP_W'(0), thr_high_9[k][1],
-                              (POWER_PART_W + FACTOR_LOW_W)'(0)});
-    assign pair = compress(terms);
-    assign thr_sum_9[k] = pair[0];
-    assign thr_carry_9[k] = pair[1];
-
     spt_lp_add #(
         .WIDTH(THR_W)
     ) u_thr (
         .clk(clk),
-        .a  (thr_sum_9[k]),
-        .b  (thr_carry_9[k]),
+        .a  (thr_a_9[k]),
+        .b  (thr_b_9[k]),
         .sum(thr_11[k])
     );
   end

@@ -21,12 +21,12 @@ module spt_mon_rec
     input logic                present_13,
     input logic                lock_before_13,
     input logic                code_lock_13,
-    input logic                reported_13,
+    input logic                clean_lock_13,
     input logic                energy_trip_13,
     input logic                side_trip_13,
     input logic                settling_13,
 
-    // Recovery running before the dump, early for the watchdog and late for reported lock
+    // Recovery running before the dump, early for the watchdog and late for clean lock
     output logic recovering_2,
     output logic recovering_13,
 
@@ -162,7 +162,7 @@ module spt_mon_rec
   logic                           present_14;
   logic                           lock_before_14;
   logic                           code_lock_14;
-  logic                           reported_14;
+  logic                           clean_lock_14;
   logic                           trip_14;
   logic                           settling_14;
   logic                           lost_14;
@@ -344,7 +344,7 @@ module spt_mon_rec
     present_14     <= present_13;
     lock_before_14 <= lock_before_13;
     code_lock_14   <= code_lock_13;
-    reported_14    <= reported_13;
+    clean_lock_14  <= clean_lock_13;
     trip_14        <= energy_trip_13 || side_trip_13;
     settling_14    <= settling_13;
   end
@@ -359,17 +359,17 @@ module spt_mon_rec
     step = '0;
     hold = state_late.phase != PH_TRACK;
     better = present_14 && (!state_late.best_found || larger_q[DECIDE]);
-    next.lock_run = reported_14 ? run_next_q[DECIDE] : '0;
+    next.lock_run = clean_lock_14 ? run_next_q[DECIDE] : '0;
 
     case (state_late.phase)
       PH_TRACK: begin
         if (state_late.wait_armed) begin
           next.wait_count = wait_next_q[DECIDE];
-          if (reported_14) begin
+          if (clean_lock_14) begin
             next.wait_armed = 1'b0;
           end
         end
-        if ((state_late.wait_armed && !reported_14 && wait_over_q[DECIDE])
+        if ((state_late.wait_armed && !clean_lock_14 && wait_over_q[DECIDE])
             || lost_14 || trip_14) begin
           next.phase        = PH_STEP_SKIP;
           next.wait_armed   = 1'b0;
@@ -379,7 +379,7 @@ module spt_mon_rec
           step              = FIRST_OFFSET;
           started           = 1'b1;
           hold              = 1'b1;
-        end else if (reported_14 && hold_met_q[DECIDE]) begin
+        end else if (clean_lock_14 && hold_met_q[DECIDE]) begin
           next.unlocked = '0;
         end
       end
@@ -452,10 +452,10 @@ module spt_mon_rec
       end
     endcase
 
-    // Back to pull-in at a start, else ramp while lock has been reported long enough
+    // Back to pull-in at a start, else ramp while lock has been clean long enough
     if (started) begin
       kappa_next = pull_q[DECIDE];
-    end else if (reported_14 && ramp_met_q[DECIDE]) begin
+    end else if (clean_lock_14 && ramp_met_q[DECIDE]) begin
       kappa_next = kappa_ramp_q[DECIDE];
     end else begin
       kappa_next = kappa_used_q[DECIDE];

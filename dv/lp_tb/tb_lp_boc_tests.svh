@@ -230,10 +230,10 @@
     plan.energy_thr = plan.m == 2 ? (vevl ? 3 : 6) : plan.m == 4 ? 1 : 0;
     plan.wd_thr = 16;
     plan.wd_limit = 8;
-    plan.slip_thr = plan.pilot ? 41 : 28;
+    plan.slip_thr = plan.pilot ? 41 : 30;
     plan.dwell = 4;
     plan.max_fail = 3;
-    plan.wait_dumps = 80;
+    plan.wait_dumps = vevl || plan.bpsk ? 80 : 160;
     plan.lock_hold = 20;
     plan.ramp_hold = 10;
     plan.cn0_floor = vevl || plan.bpsk ? 0 : 38;
@@ -649,7 +649,7 @@
       plan.pilot = i % 2 == 0;
       boc_thresholds(plan);
       plan.slip_shift = 2;
-      plan.slip_thr = plan.pilot ? 41 : 28;
+      plan.slip_thr = plan.pilot ? 41 : 30;
       plan.window = 1;
       plan.wd_limit = 100;
       plans.push_back(plan);

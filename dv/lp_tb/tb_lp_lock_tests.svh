@@ -271,7 +271,9 @@
     plan.ramp_hold = 4;
     plans.push_back(plan);
     load_shapes(plans);
-    boc_start(c, plan, 48.0, doppler_draw(), 0.0, uniform(-0.5, 0.5), 0.0);
+
+    // Start inside PLI_THR, so that carrier lock arms the channel for sine-BOC lock within a round
+    boc_start(c, plan, 48.0, doppler_draw(), 0.0, uniform(-0.04, 0.04), 0.0);
     lock_now[c] = 1'b0;
     lock_last_valid[c] = 1'b0;
     lock_collect(c);

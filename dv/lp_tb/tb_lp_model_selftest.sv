@@ -521,12 +521,14 @@ module tb_lp_model_selftest;
     check("return dump settle count", lp.last.settle_count, 4);
     check("return dump watchdog fail", lp.last.watchdog.fail, 0);
 
-    // Four settling dumps after the return; code lock is back on the third and reported on the fourth
-    for (int k = 1; k <= 5; k++) begin
+    // Four settling dumps after the return. Presence lock is back on the third, carrier lock
+    // needs LOCK_ON phase-good dumps from there, and lock is reported on the fifth.
+    for (int k = 1; k <= 6; k++) begin
       lp.process(boc_dump(6, 1, DUMP_GOOD), has_upd, upd, has_stat, stat, has_rec, mrec);
       check($sformatf("after return dump %0d settle count", k), lp.last.settle_count,
             k < 4 ? 4 - k : 0);
-      check($sformatf("after return dump %0d code lock", k), stat.code_lock, k >= 4);
+      check($sformatf("after return dump %0d carrier lock", k), stat.carrier_lock, k >= 5);
+      check($sformatf("after return dump %0d code lock", k), stat.code_lock, k >= 5);
       check($sformatf("after return dump %0d presence lock", k), lp.presence_lock(6), k >= 3);
       check($sformatf("after return dump %0d side peak", k), stat.side_peak, k < 4);
     end
@@ -544,6 +546,69 @@ module tb_lp_model_selftest;
       check($sformatf("energy bad dump %0d recovery", k), stat.recovery, k == 4);
     end
     check("fourth bad dump trips the energy test", lp.last.trigger, TRIGGER_ENERGY);
+  endtask
+
+  // Check that sine-BOC lock is reported only while the channel is armed, and that WAIT and the
+  // kappa ramp act on clean lock. P = (0, 1000) gives pe 16388 and pli 4195328 on the first
+  // dump, which PLI_THR 16500 (4224000) passes and 16000 (4096000) does not. Both tests are
+  // clean at once (LOCK_ON 1, SETTLE 0), so lock is clean from the first dump either way. With
+  // RAMP_HOLD 2 and STEP 8, kappa ramps after the second dump and every dump after it, and WAIT 3
+  // starts no recovery although the channel that is never armed never reports lock.
+  task automatic check_carrier_condition();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    int pli_thr [2];
+    $display("lp_model_selftest: reported lock needs the channel armed");
+    lp = new(64);
+    pli_thr = '{16500, 16000};
+    foreach (pli_thr[i]) begin
+      boc_channel(lp, 16, 1, 1, 0, 0, 51, 16, 3);
+      lp.cfg_write(16, 1'b0, CH_MON1 / 4, pli_thr[i]);
+      lp.cfg_write(16, 1'b0, CH_KAPPA / 4, {8'd0, 8'd8, 8'd77, 8'd0});
+      lp.cfg_write(16, 1'b0, CFG_WORDS + MON_REC1 / 4, {8'd0, 8'd2, 8'd10, 8'd3});
+      lp.session(16, 8'(i + 1), 1'b1, 4'd0);
+      for (int k = 1; k <= 4; k++) begin
+        lp.process(boc_dump(16, 8'(i + 1), DUMP_GOOD), has_upd, upd, has_stat, stat, has_rec, mrec);
+        if (k == 1) begin
+          check($sformatf("PLI_THR %0d: pli", pli_thr[i]), lp.last.pli, 4195328);
+          check($sformatf("PLI_THR %0d: presence lock", pli_thr[i]), lp.presence_lock(16), 1);
+          check($sformatf("PLI_THR %0d: energy clean", pli_thr[i]), lp.last.energy_test.clean, 1);
+          check($sformatf("PLI_THR %0d: watchdog clean", pli_thr[i]), lp.last.watchdog.clean, 1);
+        end
+        check($sformatf("PLI_THR %0d dump %0d: carrier lock", pli_thr[i], k), stat.carrier_lock, i == 0);
+        check($sformatf("PLI_THR %0d dump %0d: armed", pli_thr[i], k), lp.last.armed, i == 0);
+        check($sformatf("PLI_THR %0d dump %0d: clean", pli_thr[i], k), lp.last.clean, 1);
+        check($sformatf("PLI_THR %0d dump %0d: code lock", pli_thr[i], k), stat.code_lock, i == 0);
+        check($sformatf("PLI_THR %0d dump %0d: side peak", pli_thr[i], k), stat.side_peak, 0);
+        check($sformatf("PLI_THR %0d dump %0d: recovery", pli_thr[i], k), stat.recovery, 0);
+        check($sformatf("PLI_THR %0d dump %0d: trigger", pli_thr[i], k), lp.last.trigger, TRIGGER_NONE);
+        check($sformatf("PLI_THR %0d dump %0d: kappa", pli_thr[i], k), lp.kappa(16), k >= 2 ? 8 * (k - 1) : 0);
+      end
+    end
+
+    // Armed with PLI_THR 16500, P = (-1000, 0) gives pe 32766 and pli 8388096, which clears
+    // carrier lock (LOCK_OFF 1). Code lock holds, so the channel stays armed and reports lock.
+    boc_channel(lp, 17, 1, 1, 0, 0, 51, 16, 3);
+    lp.cfg_write(17, 1'b0, CH_MON1 / 4, 16500);
+    lp.session(17, 8'd1, 1'b1, 4'd0);
+    lp.process(boc_dump(17, 1, DUMP_GOOD), has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("armed: first dump code lock", stat.code_lock, 1);
+    for (int k = 1; k <= 3; k++) begin
+      dump_rec_t turned;
+      turned = boc_dump(17, 1, DUMP_GOOD);
+      turned.acc[CORR_P] = '{re: ACC_W'(-1000), im: ACC_W'(0)};
+      lp.process(turned, has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("armed: turned dump %0d pli", k), lp.last.pli, 8388096);
+      check($sformatf("armed: turned dump %0d carrier lock", k), stat.carrier_lock, 0);
+      check($sformatf("armed: turned dump %0d armed", k), lp.last.armed, 1);
+      check($sformatf("armed: turned dump %0d code lock", k), stat.code_lock, 1);
+      check($sformatf("armed: turned dump %0d side peak", k), stat.side_peak, 0);
+    end
   endtask
 
   // Check the averaged slip test on a BPSK-R pilot channel: SLIP_SHIFT 2, SLIP_THR 12 (3072)
@@ -572,18 +637,20 @@ module tb_lp_model_selftest;
     marker.channel = 8;
     marker.session = 1;
 
-    // pe of -2, 9672, 9672, -16386, -16386 and 32766 (a 17-bit difference), then a dump after
-    // carrier lock was lost, and one after it was set again
+    // pe of -2, 9672, 9672, -16386, -16386 and 32766 (a 17-bit difference), then -2 after
+    // carrier lock was lost and 9672 after it was set again. Code lock holds, so the channel
+    // stays armed and the average runs on: 4599 + (-4601 >>> 2) = 3448, 3448 + (6224 >>> 2) = 5004.
     p_re = '{1000, 3000, 3000, 0, 0, -1000, 1000, 3000};
     p_im = '{0, 4000, 4000, -1000, -1000, 0, 0, 4000};
-    want_avg = '{0, 2418, 4231, -924, -4790, 4599, 0, 2418};
-    want_flag = '{0, 0, 1, 0, 1, 1, 0, 0};
+    want_avg = '{0, 2418, 4231, -924, -4790, 4599, 3448, 5004};
+    want_flag = '{0, 0, 1, 0, 1, 1, 1, 1};
     foreach (p_re[k]) begin
       lp.process(make_dump(8, 1, 0, 0, 0, 0, 0, p_re[k], p_im[k], 2048, 512 * 256, 0),
                  has_upd, upd, has_stat, stat, has_rec, mrec);
       check($sformatf("slip dump %0d average", k + 1), lp.last.slip_avg, want_avg[k]);
       check($sformatf("slip dump %0d flag", k + 1), lp.last.slip_flag, want_flag[k]);
       check($sformatf("slip dump %0d carrier lock", k + 1), stat.carrier_lock, k != 5);
+      check($sformatf("slip dump %0d armed", k + 1), lp.last.armed, 1);
       if (k == 1 || k == 2 || k == 3) begin
         lp.process(marker, has_upd, upd, has_stat, stat, has_rec, mrec);
         check($sformatf("record after slip dump %0d", k + 1), mrec.flags[FLAG_CYCLE_SLIP],
@@ -600,6 +667,85 @@ module tb_lp_model_selftest;
                has_upd, upd, has_stat, stat, has_rec, mrec);
     check("SLIP_SHIFT 0 average is pe", lp.last.slip_avg, 9672);
     check("SLIP_SHIFT 0 flags one dump", lp.last.slip_flag, 1);
+  endtask
+
+  // Check the arming of the slip test: carrier lock arms it, a loss of carrier lock alone keeps
+  // it armed, and a loss of code lock or a session event disarms it. BPSK-R pilot, LOCK_ON 1,
+  // LOCK_OFF 1, AVG_SHIFT 0, SLIP_THR 12 (3072).
+  task automatic check_slip_arming();
+    spt_lp_model lp;
+    bit has_upd;
+    bit has_stat;
+    bit has_rec;
+    nco_upd_t upd;
+    lp_status_t stat;
+    meas_rec_t mrec;
+    int p_re [5];
+    int p_im [5];
+    int want_avg [5];
+    bit want_flag [5];
+    bit want_armed [5];
+    bit want_code [5];
+    bit want_carrier [5];
+    $display("lp_model_selftest: slip arming");
+    lp = new(64);
+
+    // SLIP_SHIFT 2, PLI_THR 20000. pe of -2 and 9672, then P = 0 (pe 18182, absent) clears
+    // code lock: 2418 + (15764 >>> 2) = 6359 is flagged, and the channel is disarmed. The next
+    // dump starts from 0 and sets carrier lock again, which arms the dump after it.
+    write_bank(lp, 14, 1'b0, 20000);
+    lp.cfg_write(14, 1'b0, CH_MODE / 4, 2);
+    lp.cfg_write(14, 1'b0, CH_MON0 / 4, (1 << 24) | (1 << 16) | (2 << 12) | 16);
+    lp.cfg_write(14, 1'b0, CFG_WORDS + MON_MON2 / 4, 32'h0C00_0000);
+    lp.session(14, 8'd1, 1'b1, 4'd0);
+    p_re = '{1000, 3000, 0, 3000, 3000};
+    p_im = '{0, 4000, 0, 4000, 4000};
+    want_avg = '{0, 2418, 6359, 0, 2418};
+    want_flag = '{0, 0, 1, 0, 0};
+    want_armed = '{1, 1, 0, 1, 1};
+    want_code = '{1, 1, 0, 1, 1};
+    want_carrier = '{1, 1, 0, 1, 1};
+    foreach (p_re[k]) begin
+      lp.process(make_dump(14, 1, 0, 0, 0, 0, 0, p_re[k], p_im[k], 2048, 512 * 256, 0),
+                 has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("disarm dump %0d code lock", k + 1), stat.code_lock, want_code[k]);
+      check($sformatf("disarm dump %0d carrier lock", k + 1), stat.carrier_lock, want_carrier[k]);
+      check($sformatf("disarm dump %0d average", k + 1), lp.last.slip_avg, want_avg[k]);
+      check($sformatf("disarm dump %0d flag", k + 1), lp.last.slip_flag, want_flag[k]);
+      check($sformatf("disarm dump %0d armed", k + 1), lp.last.armed, want_armed[k]);
+    end
+
+    // A session event disarms: the first dump of the new session flags nothing
+    lp.session(14, 8'd2, 1'b1, 4'd0);
+    lp.process(make_dump(14, 2, 0, 0, 0, 0, 0, 3000, 4000, 2048, 512 * 256, 0),
+               has_upd, upd, has_stat, stat, has_rec, mrec);
+    check("session first dump average", lp.last.slip_avg, 0);
+    check("session first dump flag", lp.last.slip_flag, 0);
+    check("session first dump armed by carrier lock", lp.last.armed, 1);
+
+    // SLIP_SHIFT 0 and PLI_THR 100 (25600): pe 9672 keeps carrier lock off, so code lock alone
+    // does not arm and a phase error far above SLIP_THR is not flagged. pe -2 sets carrier lock,
+    // the next 9672 is flagged and clears carrier lock, and the one after is still flagged.
+    write_bank(lp, 15, 1'b0, 100);
+    lp.cfg_write(15, 1'b0, CH_MODE / 4, 2);
+    lp.cfg_write(15, 1'b0, CH_MON0 / 4, (1 << 24) | (1 << 16) | 16);
+    lp.cfg_write(15, 1'b0, CFG_WORDS + MON_MON2 / 4, 32'h0C00_0000);
+    lp.session(15, 8'd1, 1'b1, 4'd0);
+    p_re = '{3000, 3000, 1000, 3000, 3000};
+    p_im = '{4000, 4000, 0, 4000, 4000};
+    want_avg = '{0, 0, 0, 9672, 9672};
+    want_flag = '{0, 0, 0, 1, 1};
+    want_armed = '{0, 0, 1, 1, 1};
+    want_carrier = '{0, 0, 1, 0, 0};
+    foreach (p_re[k]) begin
+      lp.process(make_dump(15, 1, 0, 0, 0, 0, 0, p_re[k], p_im[k], 2048, 512 * 256, 0),
+                 has_upd, upd, has_stat, stat, has_rec, mrec);
+      check($sformatf("arm dump %0d code lock", k + 1), stat.code_lock, 1);
+      check($sformatf("arm dump %0d carrier lock", k + 1), stat.carrier_lock, want_carrier[k]);
+      check($sformatf("arm dump %0d average", k + 1), lp.last.slip_avg, want_avg[k]);
+      check($sformatf("arm dump %0d flag", k + 1), lp.last.slip_flag, want_flag[k]);
+      check($sformatf("arm dump %0d armed", k + 1), lp.last.armed, want_armed[k]);
+    end
   endtask
 
   // Check the cycle-slip flag of held records: window dumps add theirs, early releases too
@@ -979,7 +1125,9 @@ module tb_lp_model_selftest;
     check_test_edges();
     check_averages();
     check_test_counts();
+    check_carrier_condition();
     check_slip_average();
+    check_slip_arming();
     check_held_slip();
     check_floor_and_loss();
     check_bpsk_held();

@@ -208,7 +208,10 @@
       plans.push_back(plan);
     end
     load_shapes(plans);
-    foreach (plans[c]) boc_start(c, plans[c], 45.0, doppler_draw(), 0.0, uniform(-0.5, 0.5), 0.0);
+
+    // Open loops keep the carrier phase error of the start, so keep it inside PLI_THR. Sine-BOC
+    // lock is reported only once carrier lock has armed the channel.
+    foreach (plans[c]) boc_start(c, plans[c], 45.0, doppler_draw(), 0.0, uniform(-0.04, 0.04), 0.0);
     $display("release overwrite: %0d channels with WINDOW 0 to 3 run %0d scenarios, %0d channels of background, %s",
              tested.size(), scenarios.size(), background.size(),
              race ? "steps back to back, session events close behind records" :

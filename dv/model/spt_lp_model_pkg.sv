@@ -92,6 +92,8 @@ package spt_lp_model_pkg;
     int unsigned                settle_count;
     logic signed [15:0]         slip_avg;
     bit                         slip_flag;
+    bit                         armed;
+    bit                         clean;
     bit                         reported;
     rec_phase_e                 phase;
     rec_trigger_e               trigger;
@@ -286,6 +288,7 @@ package spt_lp_model_pkg;
     bit                   saturation;
     bit                   slip;
     logic signed [15:0]   slip_avg;
+    bit                   armed;
 
     // Sine-BOC monitor
     logic [7:0]           kappa;
@@ -295,9 +298,10 @@ package spt_lp_model_pkg;
     test_count_t          energy_test;
     test_count_t          watchdog;
     int unsigned          settle_count;
+    bit                   clean;
     bit                   reported;
     bit                   side_peak;
-    int unsigned          lock_run;
+    int unsigned          clean_run;
 
     // Epoch sample of the dump that last set reported code lock
     logic [SAMPLE_TAG_W-1:0] lock_sample;
@@ -357,6 +361,7 @@ package spt_lp_model_pkg;
       saturation = 1'b0;
       slip = 1'b0;
       slip_avg = '0;
+      armed = 1'b0;
       kappa = '0;
       lock_sample = '0;
       held = 1'b0;
@@ -372,9 +377,10 @@ package spt_lp_model_pkg;
       late_avg = 0;
       clear_tests();
       settle_count = 0;
+      clean = 1'b0;
       reported = 1'b0;
       side_peak = 1'b0;
-      lock_run = 0;
+      clean_run = 0;
       phase = REC_TRACK;
       wait_armed = 1'b0;
       wait_count = 0;
@@ -484,6 +490,7 @@ package spt_lp_model_pkg;
       if (ch.held) release_held(ch, 1'b1);
       if (tag != ch.tag || (running && !ch.running)) begin
         ch.first = 1'b1;
+        ch.armed = 1'b0;
         ch.clear_boc();
         if (running) ch.clear_counts();
         if (session_clears_monitor) begin
@@ -508,8 +515,8 @@ package spt_lp_model_pkg;
       return ch.running && rec.session == ch.tag;
     endfunction
 
-    // Code lock as reported: presence alone for BPSK-R, and for sine-BOC with both monitor
-    // tests clean and no recovery in progress
+    // Code lock as reported: presence alone for BPSK-R, and for sine-BOC with the channel armed,
+    // both monitor tests clean and no recovery in progress
     function bit code_lock(int channel);
       return chan[channel].reported;
     endfunction
@@ -666,6 +673,7 @@ package spt_lp_model_pkg;
       logic [3:0] slip_shift;
       logic signed [16:0] slip_diff;
       bit slip_flag;
+      bit armed_before;
       longint unsigned pw;
       longint unsigned nf;
       logic signed [79:0] lhs;
@@ -673,7 +681,6 @@ package spt_lp_model_pkg;
       bit present;
       bit lock_before;
       bit reported_before;
-      bit carrier_before;
       logic [23:0] pe_abs;
       logic signed [24:0] pli_diff;
       bit phase_good;
@@ -761,7 +768,6 @@ package spt_lp_model_pkg;
       end
 
       // Phase-lock indicator and carrier lock
-      carrier_before = ch.carrier_lock;
       pe_abs = 24'(pe < 0 ? -int'(pe) : int'(pe)) << 8;
       if (ch.first) begin
         ch.pli = pe_abs;
@@ -797,17 +803,21 @@ package spt_lp_model_pkg;
       // Saturation since the previous record
       if (rec.sat != '0) ch.saturation = 1'b1;
 
-      // Average the phase error while carrier lock stood before the dump, and flag slips on it
-      if (ch.first || !carrier_before) begin
+      // Average the phase error while the channel was armed before the dump, and flag slips on it
+      armed_before = ch.armed && !ch.first;
+      if (!armed_before) begin
         ch.slip_avg = '0;
       end else begin
         slip_diff = 17'(pe) - 17'(ch.slip_avg);
         ch.slip_avg = ch.slip_avg + 16'(slip_diff >>> slip_shift);
       end
-      slip_flag = carrier_before
+      slip_flag = armed_before
                   && (ch.slip_avg < 0 ? -int'(ch.slip_avg) : int'(ch.slip_avg))
                      >= (int'(cfg[LPW_MON2][31:24]) << 8);
       if (slip_flag) ch.slip = 1'b1;
+
+      // Carrier lock arms the channel, and only a loss of code lock disarms it
+      ch.armed = (armed_before || ch.carrier_lock) && ch.code_lock;
 
       // Sine-BOC monitor tests, reported lock and recovery
       last.trigger = TRIGGER_NONE;
@@ -823,10 +833,11 @@ package spt_lp_model_pkg;
         sequence_recovery(ch, cfg, present, lock_before, energy_trip, watchdog_trip, energy,
                           started, recovering, step);
 
-        // Drop reported lock from the start of a recovery until tracking resumes
+        // Drop clean and reported lock from the start of a recovery until tracking resumes
         if (recovering) begin
+          ch.clean = 1'b0;
           ch.reported = 1'b0;
-          ch.lock_run = 0;
+          ch.clean_run = 0;
         end
 
         // Clear both tests once the dump that starts a recovery has been judged
@@ -870,10 +881,10 @@ package spt_lp_model_pkg;
         rate = cfg[LPW_CODE_NOMINAL] + aid + 32'(dll_sum >>> 24);
       end
 
-      // Kappa back to pull-in at a recovery start, else ramp on reported lock held RAMP_HOLD dumps
+      // Kappa back to pull-in at a recovery start, else ramp on clean lock held RAMP_HOLD dumps
       if (started) begin
         ch.kappa = cfg[LPW_KAPPA][7:0];
-      end else if (boc && ch.reported && ch.lock_run >= int'(cfg[LPW_REC1][23:16])) begin
+      end else if (boc && ch.clean && ch.clean_run >= int'(cfg[LPW_REC1][23:16])) begin
         if (int'(ch.kappa) + int'(cfg[LPW_KAPPA][23:16]) < int'(cfg[LPW_KAPPA][15:8]))
           ch.kappa = ch.kappa + cfg[LPW_KAPPA][23:16];
         else ch.kappa = cfg[LPW_KAPPA][15:8];
@@ -908,6 +919,8 @@ package spt_lp_model_pkg;
       last.settle_count = ch.settle_count;
       last.slip_avg = ch.slip_avg;
       last.slip_flag = slip_flag;
+      last.armed = ch.armed;
+      last.clean = ch.clean;
       last.reported = ch.reported;
       last.phase = ch.phase;
       last.code_step = step;
@@ -1042,14 +1055,15 @@ package spt_lp_model_pkg;
 
       energy_clean = ch.energy_test.clean && ch.settle_count == 0;
       watchdog_clean = ch.watchdog.clean && ch.settle_count == 0;
-      // C/N0 floor
+      // Clean lock with the C/N0 floor, and reported lock while the channel is armed after the dump
       above_floor = ch.cn0 >= {cfg[LPW_REC1][31:24], 8'h00};
-      ch.reported = ch.code_lock && energy_clean && watchdog_clean && above_floor;
+      ch.clean = ch.code_lock && energy_clean && watchdog_clean && above_floor;
+      ch.reported = ch.clean && ch.armed;
       ch.side_peak = !energy_clean || !watchdog_clean || !above_floor;
-      if (ch.reported) begin
-        if (ch.lock_run < COUNT_MAX) ch.lock_run++;
+      if (ch.clean) begin
+        if (ch.clean_run < COUNT_MAX) ch.clean_run++;
       end else begin
-        ch.lock_run = 0;
+        ch.clean_run = 0;
       end
       last.energy_bad = energy_bad;
       last.energy_good = energy_good;
@@ -1082,7 +1096,7 @@ package spt_lp_model_pkg;
 
       case (ch.phase)
         REC_TRACK: begin
-          // Wait for the first reported lock after a session start or a recovery
+          // Wait for the first clean lock after a session start or a recovery
           if (ch.first) begin
             ch.wait_armed = 1'b1;
             ch.wait_count = 0;
@@ -1090,7 +1104,7 @@ package spt_lp_model_pkg;
           wait_over = 1'b0;
           if (ch.wait_armed) begin
             ch.wait_count++;
-            if (ch.reported) ch.wait_armed = 1'b0;
+            if (ch.clean) ch.wait_armed = 1'b0;
             else if (ch.wait_count >= int'(cfg[LPW_REC1][7:0])) wait_over = 1'b1;
           end
 
@@ -1110,7 +1124,7 @@ package spt_lp_model_pkg;
             step = 34'(REC_FIRST_OFFSET);
             started = 1'b1;
             recovering = 1'b1;
-          end else if (ch.reported && ch.lock_run >= int'(cfg[LPW_REC1][15:8])) begin
+          end else if (ch.clean && ch.clean_run >= int'(cfg[LPW_REC1][15:8])) begin
             ch.unlocked_recoveries = 0;
           end
         end
@@ -1215,7 +1229,7 @@ package spt_lp_model_pkg;
                         "RE=%0d RL=%0d k=%0d energy=%0d pa=%0d ve=%0d vl=%0d ",
                         "energy bad/good/fail/pass/clean=%0b%0b/%0d/%0d/%0b ",
                         "watchdog bad/good/fail/pass/clean=%0b%0b/%0d/%0d/%0b settle=%0d ",
-                        "sa=%0d slip=%0b reported=%0b phase=%s step=%0d"},
+                        "sa=%0d slip=%0b armed=%0b clean=%0b reported=%0b phase=%s step=%0d"},
                        last.mag_early, last.mag_late, last.mag_prompt, last.theta,
                        last.disc_code, last.phase_err, last.freq_err, last.noise_floor,
                        last.prompt_avg, last.pli, last.present, last.first,
@@ -1225,7 +1239,7 @@ package spt_lp_model_pkg;
                        last.energy_test.pass, last.energy_test.clean, last.watchdog_bad,
                        last.watchdog_good, last.watchdog.fail, last.watchdog.pass,
                        last.watchdog.clean, last.settle_count, last.slip_avg, last.slip_flag,
-                       last.reported, last.phase.name(), last.code_step);
+                       last.armed, last.clean, last.reported, last.phase.name(), last.code_step);
     endfunction
   endclass
 

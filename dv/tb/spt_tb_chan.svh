@@ -441,7 +441,7 @@ class spt_chan extends spt_truth;
     wd_thr = boc_m <= 4 ? 16 : (boc_m == 6 ? 20 : 24);
     cfg[CH_MON0 / 4] = {8'd8, 8'd4, 4'd2, 4'd3, 8'd40};
     cfg[CH_MON1 / 4] = {8'd32, 8'd1, 16'd5243};
-    cfg[W_MON2] = {8'(scn.pilot ? 41 : 28), 8'd8, 8'(wd_thr), 8'(boc_m == 2 ? 3 : (boc_m == 4 ? 1 : 0))};
+    cfg[W_MON2] = {8'(scn.pilot ? 41 : 30), 8'd8, 8'(wd_thr), 8'(boc_m == 2 ? 3 : (boc_m == 4 ? 1 : 0))};
 
     // 0.75 of the half-width at kappa 0 for M 2 and half of it above, fewest offsets over 3 chips
     rec_step = boc_m <= 2 ? 12288 : 16384 / boc_m;
