@@ -262,11 +262,18 @@
     boc_thresholds(plan);
     plan.window = 3;
     plan.wd_limit = 200;
+
+    // Power averages over eight dumps, as recommended; one dump with VE eight times its
+    // amplitude lifts the average of VE past P
+    plan.avg_shift = 3;
+    plan.settle = 8;
     plan.kappa_step = 32;
     plan.ramp_hold = 4;
     plans.push_back(plan);
     load_shapes(plans);
-    boc_start(c, plan, 48.0, doppler_draw(), 0.0, uniform(-0.5, 0.5), 0.0);
+
+    // Start inside PLI_THR, so that carrier lock arms the channel for sine-BOC lock within a round
+    boc_start(c, plan, 48.0, doppler_draw(), 0.0, uniform(-0.04, 0.04), 0.0);
     lock_now[c] = 1'b0;
     lock_last_valid[c] = 1'b0;
     lock_collect(c);
@@ -285,7 +292,7 @@
       // A side-high dump inside the window clears the record's lock flag, not its lock time
       held_before = lock_held_kept;
       lock_marker(c, boc_links[c].epoch + longint'($urandom_range(0, BOC_NSAMP - 1)), 1'b1);
-      boc_push_drawn(c, 4.0);
+      boc_push_drawn(c, 8.0);
       lock_collect(c);
       lock_follow(c, boc_links[c].epoch);
       lock_plan_check(c, 1'b0, "after the side-high dump");

@@ -208,15 +208,18 @@
       plans.push_back(plan);
     end
     load_shapes(plans);
-    foreach (plans[c]) boc_start(c, plans[c], 45.0, doppler_draw(), 0.0, uniform(-0.5, 0.5), 0.0);
+
+    // Open loops keep the carrier phase error of the start, so keep it inside PLI_THR. Sine-BOC
+    // lock is reported only once carrier lock has armed the channel.
+    foreach (plans[c]) boc_start(c, plans[c], 45.0, doppler_draw(), 0.0, uniform(-0.04, 0.04), 0.0);
     $display("release overwrite: %0d channels with WINDOW 0 to 3 run %0d scenarios, %0d channels of background, %s",
              tested.size(), scenarios.size(), background.size(),
              race ? "steps back to back, session events close behind records" :
              busy ? "steps back to back" : "outputs drained between steps");
     wait_idle();
 
-    // Lock every channel first
-    for (int k = 0; k < 12; k++) begin
+    // Lock every channel first, after settling
+    for (int k = 0; k < plans[0].settle + 12; k++) begin
       for (int c = 0; c < NUM_CHANNELS; c++) boc_push_drawn(c);
       wait_idle(0);
     end
