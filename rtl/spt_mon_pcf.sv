@@ -96,18 +96,20 @@ module spt_mon_pcf
   } compare_t;
 
   function automatic compare_t compare_split(input logic [THR_W-1:0] a, input logic [THR_W-1:0] b);
-    return '{
+    return
+    '{
         above_high: a[THR_W-1:CMP_SPLIT] > b[THR_W-1:CMP_SPLIT],
         equal_high: a[THR_W-1:CMP_SPLIT] == b[THR_W-1:CMP_SPLIT],
         above_low: a[CMP_SPLIT-1:0] > b[CMP_SPLIT-1:0]
-    };
+    }
+    ;
   endfunction
 
   // Carry-save sum of four threshold-wide values, so that one adder takes them as two
   function automatic logic [1:0][THR_W-1:0] compress(input logic [3:0][THR_W-1:0] x);
     logic [THR_W-1:0] sum_first;
     logic [THR_W-1:0] carry_first;
-    sum_first = x[0] ^ x[1] ^ x[2];
+    sum_first   = x[0] ^ x[1] ^ x[2];
     carry_first = ((x[0] & x[1]) | (x[0] & x[2]) | (x[1] & x[2])) << 1;
     compress[0] = sum_first ^ carry_first ^ x[3];
     compress[1] = ((sum_first & carry_first) | (sum_first & x[3]) | (carry_first & x[3])) << 1;
@@ -142,70 +144,70 @@ module spt_mon_pcf
     return next;
   endfunction
 
-  logic                                valid_q           [        1:LAST];
-  logic        [           ADDR_W-1:0] channel_q         [        1:LAST];
-  logic                                first_q           [           1:4];
-  logic        [NOISE_FLOOR_W-1:0]     floor_q           [           1:3];
-  logic        [                  3:0] avg_shift_q       [           1:7];
-  logic        [                  7:0] lock_on_q         [          1:12];
-  logic        [                  7:0] lock_off_q        [          1:12];
-  logic        [                  7:0] wd_limit_q        [          1:12];
-  logic        [                  7:0] settle_cfg_q      [           1:4];
-  logic        [         FACTOR_W-1:0] factor_q          [   1:8] [NUM_PRODUCTS];
-  logic                                recovering_q      [          3:12];
-  logic                                returning_q       [          5:12];
-  pcf_state_t                          ram_rdata;
-  pcf_state_t                          ram_wdata;
+  logic                             valid_q        [      1:LAST];
+  logic        [        ADDR_W-1:0] channel_q      [      1:LAST];
+  logic                             first_q        [         1:4];
+  logic        [ NOISE_FLOOR_W-1:0] floor_q        [         1:3];
+  logic        [               3:0] avg_shift_q    [         1:7];
+  logic        [               7:0] lock_on_q      [        1:12];
+  logic        [               7:0] lock_off_q     [        1:12];
+  logic        [               7:0] wd_limit_q     [        1:12];
+  logic        [               7:0] settle_cfg_q   [         1:4];
+  logic        [      FACTOR_W-1:0] factor_q       [         1:8] [NUM_PRODUCTS];
+  logic                             recovering_q   [        3:12];
+  logic                             returning_q    [        5:12];
+  pcf_state_t                       ram_rdata;
+  pcf_state_t                       ram_wdata;
 
   // Squares and the state before the dump
-  logic        [         SQUARE_W-1:0] square_early_3;
-  logic        [         SQUARE_W-1:0] square_late_3;
-  logic        [         SQUARE_W-1:0] side_early_3;
-  logic        [         SQUARE_W-1:0] side_late_3;
-  logic        [         SQUARE_W-1:0] side_early_4;
-  logic        [         SQUARE_W-1:0] side_late_4;
-  pcf_state_t                          old_q             [          4:12];
-  logic        [          COUNT_W-1:0] settle_q          [          5:12];
-  logic                                settling_q        [          5:12];
+  logic        [      SQUARE_W-1:0] square_early_3;
+  logic        [      SQUARE_W-1:0] square_late_3;
+  logic        [      SQUARE_W-1:0] side_early_3;
+  logic        [      SQUARE_W-1:0] side_late_3;
+  logic        [      SQUARE_W-1:0] side_early_4;
+  logic        [      SQUARE_W-1:0] side_late_4;
+  pcf_state_t                       old_q          [        4:12];
+  logic        [       COUNT_W-1:0] settle_q       [        5:12];
+  logic                             settling_q     [        5:12];
 
   // Averages
-  logic signed [           DIFF_W-1:0] energy_diff_7;
-  logic        [         ENERGY_W-1:0] avg_base_8;
-  logic        [         ENERGY_W-1:0] avg_add_8;
-  logic        [         ENERGY_W-1:0] energy_avg_10;
-  logic        [         ENERGY_W-1:0] energy_avg_q      [         11:12];
-  logic signed [      SIDE_DIFF_W-1:0] early_diff_6;
-  logic signed [      SIDE_DIFF_W-1:0] late_diff_6;
-  logic        [         SQUARE_W-1:0] early_base_7;
-  logic        [         SQUARE_W-1:0] early_add_7;
-  logic        [         SQUARE_W-1:0] late_base_7;
-  logic        [         SQUARE_W-1:0] late_add_7;
-  logic        [         SQUARE_W-1:0] early_avg_9;
-  logic        [         SQUARE_W-1:0] late_avg_9;
-  logic        [         SQUARE_W-1:0] early_avg_q       [         10:12];
-  logic        [         SQUARE_W-1:0] late_avg_q        [         10:12];
-  logic        [         SQUARE_W-1:0] side_10;
-  logic        [         SQUARE_W-1:0] side_11;
-  logic        [         SQUARE_W-1:0] power_q           [          9:12];
+  logic signed [        DIFF_W-1:0] energy_diff_7;
+  logic        [      ENERGY_W-1:0] avg_base_8;
+  logic        [      ENERGY_W-1:0] avg_add_8;
+  logic        [      ENERGY_W-1:0] energy_avg_10;
+  logic        [      ENERGY_W-1:0] energy_avg_q   [       11:12];
+  logic signed [   SIDE_DIFF_W-1:0] early_diff_6;
+  logic signed [   SIDE_DIFF_W-1:0] late_diff_6;
+  logic        [      SQUARE_W-1:0] early_base_7;
+  logic        [      SQUARE_W-1:0] early_add_7;
+  logic        [      SQUARE_W-1:0] late_base_7;
+  logic        [      SQUARE_W-1:0] late_add_7;
+  logic        [      SQUARE_W-1:0] early_avg_9;
+  logic        [      SQUARE_W-1:0] late_avg_9;
+  logic        [      SQUARE_W-1:0] early_avg_q    [       10:12];
+  logic        [      SQUARE_W-1:0] late_avg_q     [       10:12];
+  logic        [      SQUARE_W-1:0] side_10;
+  logic        [      SQUARE_W-1:0] side_11;
+  logic        [      SQUARE_W-1:0] power_q        [        9:12];
 
   // Thresholds and the tests
-  logic        [   PRODUCT_PART_W-1:0] thr_part_9        [NUM_PRODUCTS] [NUM_PARTS];
-  logic        [            THR_W-1:0] product_low_9     [NUM_PRODUCTS];
-  logic        [            THR_W-1:0] product_high_9    [NUM_PRODUCTS];
-  logic        [            THR_W-1:0] thr_a_9           [NUM_THR];
-  logic        [            THR_W-1:0] thr_b_9           [NUM_THR];
-  logic        [            THR_W-1:0] thr_11            [NUM_THR];
-  compare_t                            energy_bad_12;
-  compare_t                            energy_good_12;
-  compare_t                            side_bad_12;
-  compare_t                            side_good_12;
-  logic                                energy_bad;
-  logic                                energy_good;
-  logic                                side_bad;
-  logic                                side_good;
-  pcf_state_t                          new_12;
-  logic                                energy_trip;
-  logic                                side_trip;
+  logic        [PRODUCT_PART_W-1:0] thr_part_9     [NUM_PRODUCTS] [   NUM_PARTS];
+  logic        [         THR_W-1:0] product_low_9  [NUM_PRODUCTS];
+  logic        [         THR_W-1:0] product_high_9 [NUM_PRODUCTS];
+  logic        [         THR_W-1:0] thr_a_9        [     NUM_THR];
+  logic        [         THR_W-1:0] thr_b_9        [     NUM_THR];
+  logic        [         THR_W-1:0] thr_11         [     NUM_THR];
+  compare_t                         energy_bad_12;
+  compare_t                         energy_good_12;
+  compare_t                         side_bad_12;
+  compare_t                         side_good_12;
+  logic                             energy_bad;
+  logic                             energy_good;
+  logic                             side_bad;
+  logic                             side_good;
+  pcf_state_t                       new_12;
+  logic                             energy_trip;
+  logic                             side_trip;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -222,16 +224,16 @@ module spt_mon_pcf
 
   // Carry the request fields
   always_ff @(posedge clk) begin
-    channel_q[1]    <= ADDR_W'(req_channel);
-    first_q[1]      <= req_first;
-    floor_q[1]      <= req_floor;
-    avg_shift_q[1]  <= req_avg_shift;
-    lock_on_q[1]    <= req_lock_on;
-    lock_off_q[1]   <= req_lock_off;
-    wd_limit_q[1]   <= req_wd_limit;
-    settle_cfg_q[1] <= req_settle;
+    channel_q[1]                <= ADDR_W'(req_channel);
+    first_q[1]                  <= req_first;
+    floor_q[1]                  <= req_floor;
+    avg_shift_q[1]              <= req_avg_shift;
+    lock_on_q[1]                <= req_lock_on;
+    lock_off_q[1]               <= req_lock_off;
+    wd_limit_q[1]               <= req_wd_limit;
+    settle_cfg_q[1]             <= req_settle;
     factor_q[1][PRODUCT_ENERGY] <= req_energy_thr;
-    factor_q[1][PRODUCT_SIDE] <= req_wd_thr;
+    factor_q[1][PRODUCT_SIDE]   <= req_wd_thr;
     for (int s = 2; s <= LAST; s++) begin
       channel_q[s] <= channel_q[s-1];
     end
@@ -458,8 +460,9 @@ module spt_mon_pcf
 
   for (genvar k = 0; k < NUM_PRODUCTS; k++) begin : g_product
     assign product_low_9[k] = THR_W'({thr_part_9[k][2], GAP_W'(0), thr_part_9[k][0]});
-    assign product_high_9[k] = THR_W'({thr_part_9[k][3], GAP_W'(0), thr_part_9[k][1],
-                                       POWER_PART_W'(0)});
+    assign product_high_9[k] = THR_W'({
+      thr_part_9[k][3], GAP_W'(0), thr_part_9[k][1], POWER_PART_W'(0)
+    });
   end
 
   // Sum the good edges as t + 4 t and t + 2 t + 3 in carry-save form. The factors 5 and 3
@@ -467,20 +470,24 @@ module spt_mon_pcf
   // the two low bits of the shifted high term, which are zero.
   assign thr_a_9[THR_ENERGY] = product_low_9[PRODUCT_ENERGY];
   assign thr_b_9[THR_ENERGY] = product_high_9[PRODUCT_ENERGY];
-  assign thr_a_9[THR_SIDE]   = product_low_9[PRODUCT_SIDE];
-  assign thr_b_9[THR_SIDE]   = product_high_9[PRODUCT_SIDE];
-  assign {thr_b_9[THR_ENERGY_GOOD], thr_a_9[THR_ENERGY_GOOD]} = compress({
-      product_high_9[PRODUCT_ENERGY] << 2,
-      product_low_9[PRODUCT_ENERGY] << 2,
-      product_high_9[PRODUCT_ENERGY],
-      product_low_9[PRODUCT_ENERGY]
-  });
-  assign {thr_b_9[THR_SIDE_GOOD], thr_a_9[THR_SIDE_GOOD]} = compress({
-      (product_high_9[PRODUCT_SIDE] << 1) | THR_W'(3),
-      product_low_9[PRODUCT_SIDE] << 1,
-      product_high_9[PRODUCT_SIDE],
-      product_low_9[PRODUCT_SIDE]
-  });
+  assign thr_a_9[THR_SIDE] = product_low_9[PRODUCT_SIDE];
+  assign thr_b_9[THR_SIDE] = product_high_9[PRODUCT_SIDE];
+  assign {thr_b_9[THR_ENERGY_GOOD], thr_a_9[THR_ENERGY_GOOD]} = compress(
+      {
+        product_high_9[PRODUCT_ENERGY] << 2,
+        product_low_9[PRODUCT_ENERGY] << 2,
+        product_high_9[PRODUCT_ENERGY],
+        product_low_9[PRODUCT_ENERGY]
+      }
+  );
+  assign {thr_b_9[THR_SIDE_GOOD], thr_a_9[THR_SIDE_GOOD]} = compress(
+      {
+        (product_high_9[PRODUCT_SIDE] << 1) | THR_W'(3),
+        product_low_9[PRODUCT_SIDE] << 1,
+        product_high_9[PRODUCT_SIDE],
+        product_low_9[PRODUCT_SIDE]
+      }
+  );
 
   for (genvar k = 0; k < NUM_THR; k++) begin : g_thr
     spt_lp_add #(
@@ -496,10 +503,10 @@ module spt_mon_pcf
   // Energy: bad when 16 ea < t, good when 16 ea >= t + (t >> 2), which is 64 ea + 3 >= 5 t.
   // Watchdog: bad when 16 s > t, good when 16 s <= t - (t >> 2), which is 64 s <= 3 t + 3.
   always_ff @(posedge clk) begin
-    energy_bad_12  <= compare_split(thr_11[THR_ENERGY], THR_W'({energy_avg_q[11], 4'b0}));
+    energy_bad_12 <= compare_split(thr_11[THR_ENERGY], THR_W'({energy_avg_q[11], 4'b0}));
     energy_good_12 <= compare_split(thr_11[THR_ENERGY_GOOD], THR_W'({energy_avg_q[11], 6'b000011}));
-    side_bad_12    <= compare_split(THR_W'({side_11, 4'b0}), thr_11[THR_SIDE]);
-    side_good_12   <= compare_split(THR_W'({side_11, 6'b0}), thr_11[THR_SIDE_GOOD]);
+    side_bad_12 <= compare_split(THR_W'({side_11, 4'b0}), thr_11[THR_SIDE]);
+    side_good_12 <= compare_split(THR_W'({side_11, 6'b0}), thr_11[THR_SIDE_GOOD]);
   end
 
   assign energy_bad  = above(energy_bad_12);
@@ -523,12 +530,10 @@ module spt_mon_pcf
       new_12.energy_avg = energy_avg_q[12];
       new_12.early_avg = SIDE_W'(early_avg_q[12]);
       new_12.late_avg = SIDE_W'(late_avg_q[12]);
-      new_12.energy_test = test_step(
-          old_q[12].energy_test, energy_bad, energy_good, settling_q[12], lock_on_q[12]
-      );
-      new_12.side_test = test_step(
-          old_q[12].side_test, side_bad, side_good, settling_q[12], lock_on_q[12]
-      );
+      new_12.energy_test =
+          test_step(old_q[12].energy_test, energy_bad, energy_good, settling_q[12], lock_on_q[12]);
+      new_12.side_test =
+          test_step(old_q[12].side_test, side_bad, side_good, settling_q[12], lock_on_q[12]);
       energy_trip = (old_q[12].energy_test.fail_count < lock_off_q[12])
                  && (new_12.energy_test.fail_count >= lock_off_q[12]);
       side_trip = (old_q[12].side_test.fail_count < wd_limit_q[12])
