@@ -130,6 +130,91 @@ yet.
      - The offset takes the noise-bandwidth factor of the front end alone as well.
      - ``top_cn0_boc_filtered``, ``top_cn0_bpsk_filtered``.
 
+Monitor decisions over several dumps
+------------------------------------
+
+The monitor's change to decisions over several dumps (averaged side-peak and
+energy tests with hysteresis, an averaged slip test, settling after a
+session's start and a sweep's return) was reviewed before its RTL by a
+reviewer who had only the changed sections of the specification. Rows M-1 to
+M-12 are that review's faults, and M-13 was found by the top-level tests of
+the first design pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M-1
+     - Build without VE and VL at 35 dB-Hz: with the energy test alone, 516 of 640 main-peak channels tripped in 600 dumps, and 5 of 1,280 side-peak handovers reported code lock without the flag before the trip.
+     - high
+     - A C/N0 floor (``REC1.CN0_FLOOR``, recommended 38 dB-Hz in that build) withholds lock and sets the flag below it. That build does not meet the 35 dB-Hz targets, and the specification says so.
+     - ``lp_monitor_side_35_novevl`` and ``lp_monitor_main_35_novevl`` (known failing, no unflagged lock), ``lp_monitor_side_novevl``, ``top_boc_side_peak_novevl``.
+   * - M-2
+     - Build without VE and VL, slip of Ts in mid-track: flag latency up to 51 dumps at 40 dB-Hz against a release window of 24, so a record just after the step left with lock and no flag.
+     - high
+     - ``WINDOW`` 64 for that build, with the C/N0 floor.
+     - ``lp_monitor_side_novevl``, ``lp_boc_release``.
+   * - M-3
+     - M of 4 and more with one watchdog threshold: the main-peak ratio ((M-1)/M)^2 passes the good edge from M = 8, so the watchdog was never clean and channels idled.
+     - high
+     - ``WD_THR`` is given per M. M = 4 keeps 16, and for M of 6 and more the watchdog is stated as not supported at 1 ms.
+     - ``top_boc61_track``, ``top_boc105_track``, ``top_loop_boc61``, ``top_loop_boc105``.
+   * - M-4
+     - ``ENERGY_THR`` depends on the early-late spacing, which the recommended settings did not give (0.1 chip passes, 0.2 chip trips 63 of 64 channels).
+     - medium
+     - The recommended settings give ``SPACING`` as ``round(2^32 / (5 M))``.
+     - ``lp_monitor_main_40``, ``lp_monitor_main_45``.
+   * - M-5
+     - BPSK-R records were not held, so a carrier step just before a marker was flagged only in the next record.
+     - medium
+     - BPSK-R records are held for ``WINDOW`` dumps, and their slip flag takes the window dumps.
+     - ``lp_slip_step_40`` (known failing on data channels, see the README), ``lp_marker_behind_dump``.
+   * - M-6
+     - "Code lock is lost" was ambiguous as a recovery trigger, and a presence loss inside settling could start a recovery.
+     - medium
+     - Lost means the absence count clears presence lock, and a loss on a settling dump starts no recovery.
+     - ``lp_monitor_main_40``, ``lp_boc_side_peak``.
+   * - M-7
+     - ``SETTLE`` written as 0 in the build without VE and VL tripped the energy test at dump 8 on most channels.
+     - medium
+     - COMMIT refuses a sine-BOC ``SETTLE`` below ``2^AVG_SHIFT``.
+     - ``top_regs``, ``lp_model_selftest``.
+   * - M-8
+     - The first 32 dumps of a session are flagged while the tests settle, 5.3% of 600 dumps, so the flagged-dump targets could not be read.
+     - low
+     - Flagged fractions count the dumps after settling.
+     - ``lp_monitor_main_40``, ``lp_monitor_main_35_target``.
+   * - M-9
+     - The noise-floor product and the hysteresis thresholds overflow 64 bits at 20 ms.
+     - low
+     - The specification gives the widths (73 bits for the floor product, 69 for the thresholds), and the compares are exact.
+     - ``lp_model_selftest``.
+   * - M-10
+     - COMMIT had no upper bound on the sweep's span, so a return half step could exceed the 2-chip code step.
+     - low
+     - COMMIT refuses ``(COUNT - 1) STEP >= 4 * 2^16``.
+     - ``top_regs``.
+   * - M-11
+     - One symbol named both the phase error and the PCF energy, and another both averages.
+     - low
+     - The PCF energy and its average are ``en`` and ``ea``.
+     - Not applicable (names only).
+   * - M-12
+     - M = 6 at the widest step put P, VE and VL near nulls on a return one step off the peak.
+     - low
+     - The recommended step is ``floor(2^14 / M)`` for M of 4 and more, with ``KAPPA.PULL`` 0 and ``pp`` reseeded at the first dwell dump.
+     - ``lp_boc_side_peak``.
+   * - M-13
+     - After the first design pass, an ``ENERGY_THR`` of 3 let a sine-BOC(1,1) pilot drifting 0.86 chip off the main peak after a handover report code lock without the flag, with its carrier loop never locked.
+     - high
+     - Code lock is reported only on an armed channel (carrier lock seen since code lock was set), and the slip average runs while armed, so a loss of carrier lock after a step keeps its evidence.
+     - ``top_boc_pilot_recovery``, ``top_boc_pilot_recovery_weak``, ``lp_model_selftest``.
+
 Acquisition engine
 ------------------
 
