@@ -12,13 +12,14 @@ versions and the step each one runs are listed in [tools/README.rst](tools/READM
 
 The tracking baseband takes one complex 4-bit sample stream at 38.4 Msps and
 tracks BPSK-R and sine-BOC signals with code and carrier loops closed in
-hardware, on one 384 MHz clock. Eight correlator engines each own eight channels and correlate every 512-sample
-block once for each running channel. One loop processor closes the loops for
-all of them and writes NCO updates back. Sine-BOC channels use the unambiguous
-pseudo-correlation-function (PCF) discriminator with a kappa ramp, and a lock
-monitor flags and recovers from side-peak locks. Measurement records leave on
-AXI4-Stream, and the host programs the block over AXI4-Lite. This is release
-1.0, and the VERSION register reads 0x0001_0000.
+hardware, on one 384 MHz clock. Eight correlator engines each own eight
+channels and correlate every 512-sample block once for each running channel.
+One loop processor closes the loops for all of them and writes NCO updates
+back. Sine-BOC channels use the unambiguous pseudo-correlation-function (PCF)
+discriminator with a kappa ramp, and a lock monitor flags and recovers from
+side-peak locks. Measurement records leave on AXI4-Stream, and the host
+programs the block over AXI4-Lite. This is release 1.1, and the VERSION
+register reads 0x0001_0100.
 
 ```
  sample in --> spt_smp --------------------> sample buffer (one per engine)
@@ -49,16 +50,19 @@ AXI4-Stream, and the host programs the block over AXI4-Lite. This is release
   sample of the second block after the dump.
 - Lock monitor with C/N0, phase-lock indicator, the PCF energy test, the VE/VL
   side-peak watchdog, cycle-slip flags and recovery sweeps over +/-1.5 chips.
-  Its noise floor comes from the measured input power and a noise-bandwidth
-  factor that you program from your front end, and a C/N0 offset takes the
-  signal loss of the front-end filter. A recovery holds the code and carrier
-  filters and clears the watchdog, and its return restarts code lock and the
-  energy test. A record of a sine-BOC channel is held until
-  the dumps after its measurement sample have been judged.
+  The side-peak tests decide on power averages over several dumps with
+  hysteresis, and the slip test on an averaged phase error, so that sine-BOC
+  tracking at 35 dB-Hz and 1 ms is not swamped by false flags. Both tests
+  settle after a session's start and after a sweep's return, and code lock is
+  reported only while they are clean and the carrier loop has locked since
+  code lock was gained. Its noise floor comes from the measured input power
+  and a noise-bandwidth factor that you program from your front end, and a
+  C/N0 offset takes the signal loss of the front-end filter. Every record is
+  held until the dumps after its measurement sample have been judged.
 - Measurement records for every running channel on one sample, with lock time,
   a record FIFO of 85 records and AXI4-Stream backpressure.
 - Shadow configuration with commit and configuration generations, session
-  tags, and a C register header (`include/spt_regs.h`). VERSION reads 1.0.
+  tags, and a C register header (`include/spt_regs.h`). VERSION reads 1.1.
 - Build options `VEVL_ENABLE` and `SECONDARY_ENABLE`. The default build and the
   build with both removed are linted, elaborated, tested and synthesized.
 
@@ -147,15 +151,17 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Input samples against correlated samples per channel | equal | equal in every record | `make test` (`top_throughput`) |
 | Dump to NCO update taking effect, every channel dumping in one block | at most two blocks | two blocks, each update at least 6,006 cycles before its apply block | `make test` (`top_update_latency`) |
 | Loop-processor initiation interval | 16 cycles | 16 | `make test` (`lp_burst`, `lp_boc_burst`) |
-| Pull-in, sine-BOC(1,1), 40 dB-Hz, 500 trials | at least 98% | 99.4% (497 of 500) with the recommended monitor settings, 100.0% with the settings of `lp_pullin` | `make test` (`lp_pullin_recommended`, `lp_pullin`) |
-| Code-error deviation against double precision, eight cases | at most 1.1 | 0.991 to 1.001, no recovery started | `make test` (`lp_accuracy`) |
+| Pull-in, sine-BOC(1,1), 40 dB-Hz, 500 trials | at least 98% | 100.0% (500 of 500) with the recommended monitor settings and with the settings of `lp_pullin` | `make test` (`lp_pullin_recommended`, `lp_pullin`) |
+| Code-error deviation against double precision, eight cases, monitor active | at most 1.1 | 0.995 to 1.001, no recovery started | `make test` (`lp_accuracy`) |
 | S-curve zero crossings over +/-1 chip, kappa up to 0.5 | one | one unfiltered for M = 2, 4, 12 and for CBOC and TMBOC; through 4 MHz one for M = 2, CBOC and TMBOC, five to seven for M = 4 and 12 | `make test` (`pcf_scurve`, `pcf_mboc_cboc`, `pcf_mboc_tmboc`) |
-| Side peak of sine-BOC(1,1) at handover (+/-Ts), recommended settings | never reported as code lock without the flag | never in 64 handovers at 40 dB-Hz in either build, flagged from the first dump; runs of the same test at 35 and 45 dB-Hz and at seeds 3 to 5 (256 handovers a level in the default build, 64 in the build without VE and VL) found none either | `make test` (`lp_monitor_side`, `lp_monitor_side_novevl`) |
-| Side-peak flags on the main peak, sine-BOC(1,1), 40 dB-Hz, recommended settings, 64 channels over 400 dumps | at least 98% of channels on the peak at the end | 1.02% of dumps flagged, 63 of 64 channels on the peak; in the build without VE and VL 0.04% and 0.26% (pilot, data), 64 of 64 | `make test` (`lp_monitor_main_40`, `lp_monitor_main_novevl`) |
-| C/N0 against the synthesized value, BPSK-R(1) and sine-BOC(1,1), 35 to 45 dB-Hz, 4 MHz and unfiltered | within 1 dB | -0.17 to -0.66 dB | `make test` (`top_cn0_bpsk_filtered`, `top_cn0_bpsk_unfiltered`, `top_cn0_boc_filtered`, `top_cn0_boc_unfiltered`) |
+| Side-peak handover of sine-BOC(1,1) at +/-Ts, recommended settings, 64 handovers a level | no code lock without the flag off the main peak; at least 98% of channels end on the main peak | no unflagged lock off the main peak at any level in either build; on the main peak 64 of 64 at 40 and 45 dB-Hz in both builds, 58 of 64 at 35 dB-Hz, and 6 of 64 at 35 dB-Hz without VE and VL (known issues) | `make test` (`lp_monitor_side*`) |
+| Dumps flagged on the main peak, sine-BOC(1,1), 64 channels over 600 dumps, after settling | at most 1% at 35 dB-Hz with no recovery and no channel idled, at most 0.5% at 40 and 45 dB-Hz | 0.435% at 35 dB-Hz with one recovery on a data channel after real slips (known issues); 0% at 40 and 45 dB-Hz; without VE and VL 0.228% at 40 and 0% at 45 dB-Hz, and at 35 dB-Hz lock is withheld below the C/N0 floor (known issues) | `make test` (`lp_monitor_main*`) |
+| False cycle slips from noise, 35 dB-Hz, 1 ms, 64,000 dumps a kind | at most 1 in 10,000 dumps | pilots: 0 (sine-BOC) and 1.6e-5 (BPSK-R); data: 7.8e-5 (sine-BOC) and 1.09e-4 (BPSK-R, known issues) | `make test` (`lp_slip_noise_35`) |
+| Carrier phase step of 0.3 cycle at 40 dB-Hz flagged in the record that covers it | every trial | pilots 64 of 64; data channels 59 of 64 for both BPSK-R and sine-BOC (known issues) | `make test` (`lp_slip_step_40`) |
+| C/N0 against the synthesized value, BPSK-R(1) and sine-BOC(1,1), 35 to 45 dB-Hz, 4 MHz and unfiltered | within 1 dB | -0.66 to +0.04 dB at the listed seeds | `make test` (`top_cn0_bpsk_filtered`, `top_cn0_bpsk_unfiltered`, `top_cn0_boc_filtered`, `top_cn0_boc_unfiltered`) |
 | Code lock reported by a channel without signal, at least 50 dumps | never | never, 24 channels over 53 or 54 dumps each | `make test` (`top_no_signal_filtered` and the C/N0 tests) |
 | Second-order DLL and third-order PLL at the top level, code error after lock | within 0.05 chip | 0.030 chip at worst, five modulations | `make test` (`top_loop_*`) |
-| Doppler ramp of 50 Hz/s with a slope step, 40 dB-Hz, 4 MHz | lock held, no slip, within 0.05 chip | held for BPSK-R(1) (0.011 chip, phase error -0.007 +/- 0.025 cycle), sine-BOC(1,1) (0.023 chip, 0.006 +/- 0.018 cycle), both time-scaled, and BPSK-R(10) with 2 ms integrations (0.021 chip); BPSK-R(10) at 1 ms holds lock and 0.036 chip but flags false slips (known issues) | `make test` (`top_dyn_*`) |
+| Doppler ramp of 50 Hz/s with a slope step, 40 dB-Hz, 4 MHz | lock held, no slip, within 0.05 chip | held for BPSK-R(1) (0.011 chip, phase error -0.007 +/- 0.025 cycle), sine-BOC(1,1) (0.023 chip, 0.006 +/- 0.018 cycle), both time-scaled, BPSK-R(10) at 1 ms (0.027 chip, no slip flagged) and with 2 ms integrations (0.021 chip) | `make test` (`top_dyn_*`) |
 | MBOC tracked as sine-BOC(1,1), code error after lock | within 0.05 chip, no unflagged side peak | 0.023 chip (CBOC), 0.030 chip (TMBOC), no exception | `make test` (`top_mboc_cboc`, `top_mboc_tmboc`) |
 | Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +77.8 ps, +34 ps by the layout estimate | `make synth` |
 | Size, full build | | 550,753 cells (141,886 registers), 46 macros, 177,281 um^2 | `make synth` |
@@ -233,31 +239,38 @@ Each line gives the issue and its reason.
   removes most of the main lobes of these signals. The invariant holds with 8
   and 20 MHz filters (`pcf_scurve_wide`), and the top-level tests for M = 4
   and 12 use such filters.
-- `top_dyn_bpsk10` and `top_dyn_bpsk10_scaled` fail (known failing) on false
-  cycle-slip flags only. BPSK-R(10) through the 4 MHz filter has a C/N0 T of
-  3.7 at 1 ms, where noise alone passes the 0.2-cycle slip threshold on 0.6
-  to 0.8% of dumps. Code error (0.036 chip at worst) and carrier lock meet the
-  target, and `top_dyn_bpsk10_2ms` passes. The single-dump slip rule of the
-  specification is the cause, and a rule over two dumps was not built.
-- The dynamics tests at 40 dB-Hz can flag one false slip in a few percent of
-  seeds (C/N0 T near 8.5 after the filter and quantizer, where noise passes
-  0.2 cycle on about 1e-4 of dumps).
-- Sine-BOC(1,1) at 35 dB-Hz and 1 ms integrations is not usable with the
-  recommended monitor settings. 23% of main-peak dumps are flagged, 127 false
-  recoveries start in 64 channels over 600 ms and 12 channels are idled
-  (`lp_monitor_main_35`). No setting within the register ranges removes it,
-  because every monitor test is decided on one dump at a C/N0 T of 3.2. For
-  the same reason `top_cn0_boc_unfiltered` and `top_cn0_boc_filtered` fail at
-  some seeds (64001, 64004, 64005, 63005), where a channel at 35 dB-Hz starts
-  a recovery before lock and its sweep outlasts the run.
-- Sine-BOC(1,1) C/N0 reads about 0.45 dB low at 45 dB-Hz with a seed spread
-  of about +/-0.4 dB, so `top_cn0_boc_filtered` at seed 63003 misses the 1 dB
-  limit by 0.01 dB. Tracking loss on the sharp peak and the estimator's log
-  table are the likely causes, and they were not separated.
-- `lp_boc_side_peak` fails at 3 of 30 derived seeds (42001, 42007, 42015). A
-  sine-BOC(3,1) channel is idled after three recoveries, because the sweep
-  returns to the offset of largest PCF energy, which can be one step (1/12
-  chip) off the peak, and the watchdog trips again before the DLL pulls in.
+- The lock monitor misses some of its 35 dB-Hz targets after two design
+  passes, each listed as known failing with its figure, and the specification's
+  recommended settings say so. On the main peak at 35 dB-Hz 0.435% of dumps
+  are flagged, but one data channel loses presence lock after real cycle slips
+  and starts a recovery (`lp_monitor_main_35_target`; the 400-dump run
+  `lp_monitor_main_35` without the target passes). A side-peak handover at
+  35 dB-Hz ends on the main peak on 58 of 64 channels against 98%
+  (`lp_monitor_side_35`), with no unflagged lock off the peak.
+- The build without VE and VL has only the energy test, and below its C/N0
+  floor of 38 dB-Hz it withholds code lock, so at 35 dB-Hz every dump is
+  flagged and recoveries repeat until channels idle (`lp_monitor_main_35_novevl`,
+  `lp_monitor_side_35_novevl`, 6 of 64 on the main peak). That build meets
+  the targets at 40 and 45 dB-Hz.
+- The averaged slip test flags every 0.3-cycle step on pilot channels but 59
+  of 64 on data channels of both modulations (`lp_slip_step_40`): the static
+  phase error of the Costas loops leaves the average of some steps just under
+  `SLIP_THR` 30, and 28 breaks the noise target. At 35 dB-Hz BPSK-R data
+  channels flag 1.09e-4 false slips against 1e-4 (`lp_slip_noise_35`); the
+  rule gives 7 to 11 in 100,000, so the result is marginal.
+- Code lock is reported only once the carrier loop has locked since code lock
+  was gained, which withholds lock from a code loop drifting off the main peak
+  with an unlocked carrier. At 35 dB-Hz this and the 32 settling dumps delay
+  lock, so `top_cn0_boc_unfiltered` fails at seeds 64001 and 64004 and
+  `top_cn0_boc_filtered` at 63003 and 63005 on too few records after lock in
+  their 53 ms (21 to 56 against 60). They pass at their listed seeds and at
+  64005.
+- For M of 6 and more the recommended settings give no watchdog threshold,
+  because the averaged VE/VL ratio on the main peak, ((M-1)/M)^2, comes too
+  close to that of a side peak at 1 ms. The top-level tests of BOC(6,1) and
+  BOC(10,5) use thresholds of 20 and 24.
+- `lp_slip_rates` does not check that every channel keeps running, so a
+  channel that idles in the run lowers the count of dumps without an error.
 - `top_loop_bpsk10` passes at seeds 62001 to 62009 with a worst code error of
   0.046 chip against 0.05, so its margin is thin.
 - The rounds of `make seeds N=10` ran on different trees. Rounds 1 and 2 ran
@@ -266,17 +279,11 @@ Each line gives the issue and its reason.
   rounds 9 and 10 only. Each run compiles the tree of its start, so 36 runs
   that fell in the minutes between a model change and its RTL change failed
   and passed when rerun.
-- `lp_boc_basic` fails at seed 41010. One sine-BOC(2,1) channel at its
-  tracking kappa carries the side-peak flag on the last dump, which the test's
-  end check reads alone.
 - In the build without VE and VL the energy test is the only side-peak test.
-  Its recommended threshold is 1/16 for M = 4 and it is open above M = 4, so
-  for M of 4 and more that build relies on the PCF discriminator to leave a
-  side peak. Side-peak handover in that build was measured at the loop
+  It is open above M = 4, so for M of 6 and more that build relies on the PCF
+  discriminator to leave a side peak. Side-peak handover in that build was measured at the loop
   processor for sine-BOC(1,1) only (`lp_monitor_side_novevl`), and at the top
   level by `top_boc_side_peak_novevl` with M = 2 and 4.
-- The dynamics tests and the recovery tests were rerun at their listed seeds
-  after the last change of the monitor, but not swept at other seeds.
 - The record release bound (32 cycles) is proved only to a depth of 32 cycles.
   Induction fails at depths 34 and 48 on states that the lemmas allow, and
   whether those states are reachable was not settled. The longest wait seen in
