@@ -640,7 +640,12 @@
     int slips_bpsk;
     int slips_boc;
     int jumps;
+    int window;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 260;
+
+    // A WINDOW above the marker spacing of 10 dumps makes each marker release a held record
+    // early, with the slip evidence of the dumps it has waited for
+    if (!$value$plusargs("window=%d", window)) window = 1;
     boc_prepare();
     for (int i = 0; i < 16; i++) begin
       boc_plan plan;
@@ -650,7 +655,7 @@
       boc_thresholds(plan);
       plan.slip_shift = 2;
       plan.slip_thr = plan.pilot ? 41 : 30;
-      plan.window = 1;
+      plan.window = window;
       plan.wd_limit = 100;
       plans.push_back(plan);
       active.push_back((i % 8) * CHANNELS_PER_ENGINE + 6 + i / 8);

@@ -344,6 +344,18 @@ class spt_test_mon_regs extends spt_test;
     expect_commit(ch, accept, $sformatf("sine-BOC M %0d kappa %0d STEP %0d COUNT %0d", m, pull, step, count));
   endtask
 
+  // Sine-BOC SETTLE against 2^AVG_SHIFT, with the other fields of MON0 and MON1 kept
+  task settle_case(spt_chan ch, int unsigned shift, int unsigned settle);
+    logic [31:0] mon0, mon1;
+    mon0 = ch.cfg[CH_MON0 / 4];
+    mon1 = ch.cfg[CH_MON1 / 4];
+    mon0[11:8] = 4'(shift);
+    mon1[31:24] = 8'(settle);
+    env.wr(chan_addr(ch.channel, CH_MON0), mon0);
+    env.wr(chan_addr(ch.channel, CH_MON1), mon1);
+    expect_commit(ch, settle >= (1 << shift), $sformatf("sine-BOC AVG_SHIFT %0d SETTLE %0d", shift, settle));
+  endtask
+
   virtual task run();
     logic [31:0] data;
     logic [1:0] resp;
@@ -402,6 +414,22 @@ class spt_test_mon_regs extends spt_test;
     boc_case(boc, 12, 32'h0200_0000, 200, 980, 202, 1'b1);
     boc_case(boc, 6, 32'h1000_0000, 0, 5461, 0, 1'b0);
     boc_case(boc, 6, 32'h1000_0000, 0, 5461, 38, 1'b1);
+
+    // Settling rule of a sine-BOC channel, on both sides of 2^AVG_SHIFT
+    note("sine-BOC settle rule");
+    settle_case(boc, 0, 0);
+    settle_case(boc, 0, 1);
+    settle_case(boc, 2, 3);
+    settle_case(boc, 2, 4);
+    settle_case(boc, 5, 31);
+    settle_case(boc, 5, 32);
+    settle_case(boc, 7, 127);
+    settle_case(boc, 7, 255);
+    settle_case(boc, 8, 255);
+    settle_case(boc, 15, 255);
+    env.wr(chan_addr(boc.channel, CH_MON0), boc.cfg[CH_MON0 / 4]);
+    env.wr(chan_addr(boc.channel, CH_MON1), boc.cfg[CH_MON1 / 4]);
+    expect_commit(boc, 1'b1, "sine-BOC with MON0 and MON1 restored");
 
     // The rule is for sine-BOC only
     env.wr(chan_addr(boc.channel, CH_MODE), boc.cfg[CH_MODE / 4]);

@@ -149,7 +149,8 @@ module spt_lp_miter
       assume (u_gold.mon_bus.req_mag == u_gate.mon_bus.req_mag);
       assume (u_gold.mon_bus.req_energy_early == u_gate.mon_bus.req_energy_early);
       assume (u_gold.mon_bus.req_energy_late == u_gate.mon_bus.req_energy_late);
-      assume (u_gold.mon_bus.req_side == u_gate.mon_bus.req_side);
+      assume (u_gold.mon_bus.req_side_early == u_gate.mon_bus.req_side_early);
+      assume (u_gold.mon_bus.req_side_late == u_gate.mon_bus.req_side_late);
       assume (u_gold.mon_bus.req_phase_error == u_gate.mon_bus.req_phase_error);
       assume (u_gold.mon_bus.req_nsamp == u_gate.mon_bus.req_nsamp);
       assume (u_gold.mon_bus.req_floor == u_gate.mon_bus.req_floor);
@@ -157,6 +158,7 @@ module spt_lp_miter
       assume (u_gold.mon_bus.req_sat == u_gate.mon_bus.req_sat);
       assume (u_gold.mon_bus.req_sig_thr == u_gate.mon_bus.req_sig_thr);
       assume (u_gold.mon_bus.req_avg_shift == u_gate.mon_bus.req_avg_shift);
+      assume (u_gold.mon_bus.req_slip_shift == u_gate.mon_bus.req_slip_shift);
       assume (u_gold.mon_bus.req_lock_on == u_gate.mon_bus.req_lock_on);
       assume (u_gold.mon_bus.req_lock_off == u_gate.mon_bus.req_lock_off);
       assume (u_gold.mon_bus.req_pli_thr == u_gate.mon_bus.req_pli_thr);
@@ -285,7 +287,8 @@ module spt_lp_miter
       assert (u_gold.mon_bus.req_mag == u_gate.mon_bus.req_mag);
       assert (u_gold.mon_bus.req_energy_early == u_gate.mon_bus.req_energy_early);
       assert (u_gold.mon_bus.req_energy_late == u_gate.mon_bus.req_energy_late);
-      assert (u_gold.mon_bus.req_side == u_gate.mon_bus.req_side);
+      assert (u_gold.mon_bus.req_side_early == u_gate.mon_bus.req_side_early);
+      assert (u_gold.mon_bus.req_side_late == u_gate.mon_bus.req_side_late);
       assert (u_gold.mon_bus.req_phase_error == u_gate.mon_bus.req_phase_error);
       assert (u_gold.mon_bus.req_nsamp == u_gate.mon_bus.req_nsamp);
       assert (u_gold.mon_bus.req_floor == u_gate.mon_bus.req_floor);
@@ -293,6 +296,7 @@ module spt_lp_miter
       assert (u_gold.mon_bus.req_sat == u_gate.mon_bus.req_sat);
       assert (u_gold.mon_bus.req_sig_thr == u_gate.mon_bus.req_sig_thr);
       assert (u_gold.mon_bus.req_avg_shift == u_gate.mon_bus.req_avg_shift);
+      assert (u_gold.mon_bus.req_slip_shift == u_gate.mon_bus.req_slip_shift);
       assert (u_gold.mon_bus.req_lock_on == u_gate.mon_bus.req_lock_on);
       assert (u_gold.mon_bus.req_lock_off == u_gate.mon_bus.req_lock_off);
       assert (u_gold.mon_bus.req_pli_thr == u_gate.mon_bus.req_pli_thr);
