@@ -446,7 +446,8 @@
 
     // Plans by category: c % 4 is sine-BOC pilot, sine-BOC data, BPSK-R pilot, BPSK-R data
     for (int p = 0; p < 4; p++) begin
-      plans[p] = p < 2 ? pullin_plan() : new(2, 0.5);
+      if (p < 2) plans[p] = pullin_plan();
+      else plans[p] = new(2, 0.5);
       plans[p].bpsk = p >= 2;
       plans[p].pilot = p % 2 == 0;
       boc_recommended(plans[p]);
