@@ -172,7 +172,7 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
 | Mutants | 30, at most two waived | 40 rows: 37 killed, 3 proved equivalent, none waived | `make mutants` |
 | Tests | all pass | 112 passed, 3 known failing | `make test` |
-| Seed sweep, every random test at ten more seeds | failures fixed or listed | 1,073 runs in rounds 1 to 10: 983 passed, 38 passed when rerun on a tree where model and RTL agreed, 30 known failing, 22 new failures, each fixed or listed (known issues); round 9 ran last, on the final tree, with 111 passed and 2 known failing | `make seeds N=10` |
+| Seed sweep of the monitor, recovery and lock tests of the loop processor on the final tree (18 tests) | failures fixed or listed | 180 runs: 175 passed, 5 failed, each listed (known issues); the top-level dynamics and C/N0 tests were not swept | `make seeds N=10` (named tests) |
 | Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
 | Line and branch coverage of the RTL, per unit and in total | 90% each | 98.4% of lines and 98.8% of branches in total, every unit at 91% or more; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
 | CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants) in a clean clone | passes, about half an hour | passed in 26 minutes on 8 cores, of which `make coverage` took 625 s | `.ci/run` |
@@ -269,16 +269,19 @@ Each line gives the issue and its reason.
   because the averaged VE/VL ratio on the main peak, ((M-1)/M)^2, comes too
   close to that of a side peak at 1 ms. The top-level tests of BOC(6,1) and
   BOC(10,5) use thresholds of 20 and 24.
+- The seed sweep of the loop-processor monitor tests on the final tree failed
+  at five derived seeds, with no output mismatch against the model:
+  `lp_boc_side_peak` at 42002 and 42003 (one channel of 30 does not end
+  locked on the main peak), `lp_monitor_main_novevl` at 1007 (one recovery
+  started on the main peak at 40 dB-Hz), and `lp_lock_time` at 51009 and
+  51010 (one record that the model expects has not left by the end of the
+  run; the cause, a late release at the end of the run or a lost record, was
+  not found). The top-level dynamics and C/N0 tests were not swept after the
+  monitor change.
 - `lp_slip_rates` does not check that every channel keeps running, so a
   channel that idles in the run lowers the count of dumps without an error.
 - `top_loop_bpsk10` passes at seeds 62001 to 62009 with a worst code error of
   0.046 chip against 0.05, so its margin is thin.
-- The rounds of `make seeds N=10` ran on different trees. Rounds 1 and 2 ran
-  on the RTL before the monitor changes, rounds 3 to 8 and 10 while they
-  landed, and round 9 on the final tree. Tests added during the sweep ran in
-  rounds 9 and 10 only. Each run compiles the tree of its start, so 36 runs
-  that fell in the minutes between a model change and its RTL change failed
-  and passed when rerun.
 - In the build without VE and VL the energy test is the only side-peak test.
   It is open above M = 4, so for M of 6 and more that build relies on the PCF
   discriminator to leave a side peak. Side-peak handover in that build was measured at the loop
