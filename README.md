@@ -163,11 +163,11 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Second-order DLL and third-order PLL at the top level, code error after lock | within 0.05 chip | 0.030 chip at worst, five modulations | `make test` (`top_loop_*`) |
 | Doppler ramp of 50 Hz/s with a slope step, 40 dB-Hz, 4 MHz | lock held, no slip, within 0.05 chip | held for BPSK-R(1) (0.011 chip, phase error -0.007 +/- 0.025 cycle), sine-BOC(1,1) (0.023 chip, 0.006 +/- 0.018 cycle), both time-scaled, BPSK-R(10) at 1 ms (0.027 chip, no slip flagged) and with 2 ms integrations (0.021 chip) | `make test` (`top_dyn_*`) |
 | MBOC tracked as sine-BOC(1,1), code error after lock | within 0.05 chip, no unflagged side peak | 0.023 chip (CBOC), 0.030 chip (TMBOC), no exception | `make test` (`top_mboc_cboc`, `top_mboc_tmboc`) |
-| Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +77.8 ps, +34 ps by the layout estimate | `make synth` |
-| Size, full build | | 550,753 cells (141,886 registers), 46 macros, 177,281 um^2 | `make synth` |
-| Cost of the two build options | | 49,818 cells, 8,926 registers, 6,525 um^2 (3.7%) | `make synth`, `make synth-noopt` |
-| Layout at 384 MHz, per unit | every net routed, no DRC violation, no negative slack at WC and BC | met for the engine, the loop processor with the monitor (setup slack 344.1 ps at WC, hold 8.1 ps at BC) and the registers with the measurement unit (figures in `syn/README.rst`) | `make pnr` |
-| Equivalence of netlist and RTL | proved | the loop processor proved on the current RTL, and the eight engines, the registers with the measurement unit and the sample intake on RTL whose synthesized files have not changed since; the routed loop processor proved on the current RTL and the routed engine and registers with the measurement unit on RTL whose synthesized files have not changed since; the whole flat netlist gave no answer | `make equiv-units`, `make equiv-routed`, `make equiv` |
+| Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +19.7 ps, +14 ps by the layout estimate | `make synth` |
+| Size, full build | | 565,730 cells (146,781 registers), 46 macros, 179,654 um^2 | `make synth` |
+| Cost of the two build options | | 61,285 cells, 12,588 registers, 8,328 um^2 (4.6%) | `make synth`, `make synth-noopt` |
+| Layout at 384 MHz, per unit | every net routed, no DRC violation, no negative slack at WC and BC | met for the loop processor with the monitor (setup slack 423.9 ps at WC, hold 10.8 ps at BC) and the registers with the measurement unit (setup 49.6 ps, hold 14.6 ps) on the final RTL, and for the engine on RTL unchanged since its layout (figures in `syn/README.rst`) | `make pnr` |
+| Equivalence of netlist and RTL | proved | the loop processor and the registers with the measurement unit proved on the final RTL, synthesized and routed; the eight engines and the sample intake on RTL whose synthesized files have not changed since; the whole flat netlist gave no answer | `make equiv-units`, `make equiv-routed`, `make equiv` |
 | One-engine netlist in a top-level tracking test | passes | passed, 1,333,671 cycles with no output mismatch against the RTL | `make gate-test` |
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
 | Mutants | 30, at most two waived | 40 rows: 37 killed, 3 proved equivalent, none waived | `make mutants` |
@@ -177,9 +177,8 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Line and branch coverage of the RTL, per unit and in total | 90% each | 98.4% of lines and 98.8% of branches in total, every unit at 91% or more; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
 | CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants) in a clean clone | passes, about half an hour | passed in 26 minutes on 8 cores, of which `make coverage` took 625 s | `.ci/run` |
 
-Synthesis, layout and the netlist checks ran on the RTL after the last
-monitor change. Only bound checkers, which synthesis does not read, changed
-after it.
+Synthesis, layout and the netlist checks of the tracking baseband ran on its
+final RTL.
 
 ### Acquisition engine
 
@@ -314,7 +313,11 @@ Each line gives the issue and its reason.
 - The loop-processor coverage bench builds at -O0, because one of its files did
   not compile at -O1 within six CPU minutes, so its tests run several times
   slower there than on the simulator.
-- The build without both options meets the layout estimate by 8 ps.
+- Margins are thin on one path: the monitor's threshold product meets the
+  clock by 19.7 ps in the full build and 3.4 ps in the one-engine build, and
+  the loop processor synthesized alone for its layout misses it by 16.0 ps
+  before placement repair closes it (setup slack 423.9 ps after routing). The
+  build without both options meets the layout estimate by 12 ps.
 - The full flat netlist was not proved equal to its RTL. Two runs ended
   without an answer (2,341 and 3,095 s), so the full-size build is proved unit
   by unit.
