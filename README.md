@@ -170,8 +170,8 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Equivalence of netlist and RTL | proved | the loop processor and the registers with the measurement unit proved on the final RTL, synthesized and routed; the eight engines and the sample intake on RTL whose synthesized files have not changed since; the whole flat netlist gave no answer | `make equiv-units`, `make equiv-routed`, `make equiv` |
 | One-engine netlist in a top-level tracking test | passes | passed, 1,333,671 cycles with no output mismatch against the RTL | `make gate-test` |
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
-| Mutants | 30, at most two waived | 40 rows: 37 killed, 3 proved equivalent, none waived | `make mutants` |
-| Tests | all pass | 112 passed, 3 known failing | `make test` |
+| Mutants | 30, at most two waived | 50 rows: 46 killed, 3 proved equivalent, 1 waived (`m055`, known issues); the ten rows drawn from the changed monitor lines and every loop-processor and monitor row were run on the final RTL, the other units' rows on RTL unchanged since their last run | `make mutants` |
+| Tests, both blocks | all pass | 176 passed, 7 known failing | `make test` |
 | Seed sweep of the monitor, recovery and lock tests of the loop processor on the final tree (18 tests) | failures fixed or listed | 180 runs: 175 passed, 5 failed, each listed (known issues); the top-level dynamics and C/N0 tests were not swept | `make seeds N=10` (named tests) |
 | Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
 | Line and branch coverage of the RTL, per unit and in total | 90% each | 98.4% of lines and 98.8% of branches in total, every unit at 91% or more; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
@@ -296,6 +296,10 @@ Each line gives the issue and its reason.
   the proof on the release unit, not by a loop-processor or top-level test.
 - The scheduler proof leaves the content of the context store free, so that
   the store returns the session written back is not proved.
+- Mutant `m055` is waived (`dv/mutants/waivers.tsv`). It changes only the
+  build without VE and VL, where the monitor discards the late side term, so
+  it should be equivalent, but the equivalence checker gave no answer in
+  900 s and a miter did not close in 15 minutes on the loaded machine.
 - `m040` and `m032` are proved equivalent by SymbiYosys miters. The equivalence
   checker gave no answer on `m040` in two runs of 900 s and found a legal
   difference at the ports for `m032`, and eqy did not finish either
