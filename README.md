@@ -171,7 +171,7 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | One-engine netlist in a top-level tracking test | passes | passed, 1,333,671 cycles with no output mismatch against the RTL | `make gate-test` |
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
 | Mutants | 30, at most two waived | 50 rows: 46 killed, 3 proved equivalent, 1 waived (`m055`, known issues); the ten rows drawn from the changed monitor lines and every loop-processor and monitor row were run on the final RTL, the other units' rows on RTL unchanged since their last run | `make mutants` |
-| Tests, both blocks | all pass | 176 passed, 7 known failing | `make test` |
+| Tests, both blocks | all pass | 176 passed, 7 known failing (`lp_boc_side_peak`, listed since, passes on the simulator) | `make test` |
 | Seed sweep of the monitor, recovery and lock tests of the loop processor on the final tree (18 tests) | failures fixed or listed | 180 runs: 175 passed, 5 failed, each listed (known issues); the top-level dynamics and C/N0 tests were not swept | `make seeds N=10` (named tests) |
 | Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
 | Line and branch coverage of the RTL, per unit and in total | 90% each | 98.4% of lines and 98.8% of branches in total, every unit at 91% or more; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
@@ -271,7 +271,8 @@ Each line gives the issue and its reason.
 - The seed sweep of the loop-processor monitor tests on the final tree failed
   at five derived seeds, with no output mismatch against the model:
   `lp_boc_side_peak` at 42002 and 42003 (one channel of 30 does not end
-  locked on the main peak), `lp_monitor_main_novevl` at 1007 (one recovery
+  locked on the main peak, and two in the coverage run at its listed seed,
+  whose random stream differs, so the test is listed as known failing), `lp_monitor_main_novevl` at 1007 (one recovery
   started on the main peak at 40 dB-Hz), and `lp_lock_time` at 51009 and
   51010 (one record that the model expects has not left by the end of the
   run; the cause, a late release at the end of the run or a lost record, was
