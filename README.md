@@ -174,8 +174,8 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Tests, both blocks | all pass | 176 passed, 7 known failing (`lp_boc_side_peak`, listed since, passes on the simulator) | `make test` |
 | Seed sweep of the monitor, recovery and lock tests of the loop processor on the final tree (18 tests) | failures fixed or listed | 180 runs: 175 passed, 5 failed, each listed (known issues); the top-level dynamics and C/N0 tests were not swept | `make seeds N=10` (named tests) |
 | Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
-| Line and branch coverage of the RTL, per unit and in total | 90% each | 98.4% of lines and 98.8% of branches in total, every unit at 91% or more; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
-| CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants) in a clean clone | passes, about half an hour | passed in 26 minutes on 8 cores, of which `make coverage` took 625 s | `.ci/run` |
+| Line and branch coverage of the RTL, per unit and in total | 90% each | loop processor 100% of lines and branches, lock monitor 99.4% of lines and 100% of branches on the final RTL; 62 of 93 cover bins hit and 31 listed as holes; the run that measured them failed only on `lp_boc_side_peak`, since listed as known failing | `make coverage` |
+| CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants of both blocks) in a clean clone | passes, about half an hour | lint, elab and test passed in 13 minutes on 8 loaded cores; coverage took 1,798 s with `lp_slip_noise_35` in it (since left out); the proofs and both mutant tables passed in a second clone; no complete run of the final tree was made before landing | `.ci/run` |
 
 Synthesis, layout and the netlist checks of the tracking baseband ran on its
 final RTL.
@@ -306,8 +306,8 @@ Each line gives the issue and its reason.
   difference at the ports for `m032`, and eqy did not finish either
   (`tools/README.rst`). The `m040` miter assumes that the eleven units it cuts
   to black boxes answer alike in both copies.
-- The coverage run leaves out 21 tests (`dv/cov/runs.txt`). Eight were measured
-  as adding no point, and 13 long statistical runs (`top_dyn_*`, `top_cn0_*`,
+- The coverage run leaves out 22 tests (`dv/cov/runs.txt`). Eight were measured
+  as adding no point, and 14 long statistical runs (`lp_slip_noise_35` among them) (`top_dyn_*`, `top_cn0_*`,
   `top_no_signal_filtered`, `lp_accuracy`) were left out for time without
   being measured.
 - 31 cover bins are listed holes (`dv/cov/holes.txt`): no full integration of
