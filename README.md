@@ -307,9 +307,9 @@ Each line gives the issue and its reason.
   (`tools/README.rst`). The `m040` miter assumes that the eleven units it cuts
   to black boxes answer alike in both copies.
 - The coverage run leaves out 22 tests (`dv/cov/runs.txt`). Eight were measured
-  as adding no point, and 14 long statistical runs (`lp_slip_noise_35` among them) (`top_dyn_*`, `top_cn0_*`,
-  `top_no_signal_filtered`, `lp_accuracy`) were left out for time without
-  being measured.
+  as adding no point, and 14 long statistical runs (`top_dyn_*`, `top_cn0_*`,
+  `top_no_signal_filtered`, `lp_accuracy`, `lp_slip_noise_35`) were left out
+  for time without being measured.
 - 31 cover bins are listed holes (`dv/cov/holes.txt`): no full integration of
   1 ms or longer for any modulation but BPSK-R at 1 ms, no second integration
   over 20 ms in any test, and no START refused for parity.
