@@ -296,7 +296,7 @@ module spt_rep
   assign code_carry = code_carry_q;
   assign chip_wrap = ({1'b0, nco_q.code_chip} + 1'b1) == {1'b0, code_len_now};
   assign epoch_wrap = ({1'b0, nco_q.epoch_chip} + 1'b1) == {1'b0, epoch_len_now};
-  assign count_wrap = ({1'b0, nco_q.epoch_count} + 1'b1) == {1'b0, integ_now};
+  assign count_wrap = ({1'b0, nco_q.epoch_count} + 1'b1) >= {1'b0, integ_now};
   assign sec_wrap = (sec_len_now == '0) || ((SEC_LEN_W'(nco_q.sec_index) + 1'b1) == sec_len_now);
   assign marker_hit = meas_hit_q && (slot.smp_offset == meas_offset_q);
   assign pop = fire && code_carry;

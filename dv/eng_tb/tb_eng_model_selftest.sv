@@ -195,6 +195,19 @@ module tb_eng_model_selftest;
         check("very late frac", rfrac, 64'h6000_0000);
         check("very late sec", rsec, 2);
       end
+
+      // Epoch count at or past integ_epochs wraps on the next epoch
+      for (int integ = 1; integ <= 2; integ++) begin
+        ch.cfg = make_cfg(0, 0, 4, 2, integ, 3, 64'h4000_0000);
+        ch.chip = 3;
+        ch.frac = 64'hC000_0000;
+        ch.echip = 1;
+        ch.ecount = 2;
+        ch.boundary = 0;
+        ch.advance();
+        check($sformatf("ecount 2 of %0d wraps", integ), ch.ecount, 0);
+        check($sformatf("ecount 2 of %0d sets boundary", integ), ch.boundary, 1);
+      end
     end
 
     // Code steps of -2 to +2 chips

@@ -404,8 +404,13 @@ package spt_eng_model_pkg;
         if (wrap != 0) sec = wrap_move(sec, 1, longint'(cfg.sec_len), sec_wrap);
         echip = wrap_move(echip, 1, longint'(cfg.epoch_len), wrap);
         if (wrap != 0) begin
-          ecount = wrap_move(ecount, 1, longint'(cfg.integ_epochs), wrap);
-          if (wrap != 0) boundary = 1'b1;
+          // Wrap at or past integ_epochs: a START can take a configuration
+          // committed after it with fewer epochs than the handover's ecount.
+          ecount++;
+          if (ecount >= longint'(cfg.integ_epochs)) begin
+            ecount = 0;
+            boundary = 1'b1;
+          end
         end
       end
     endfunction

@@ -19,5 +19,6 @@ package spt_tb_pkg;
   `include "spt_tb_tests_fe.svh"
   `include "spt_tb_tests_dyn.svh"
   `include "spt_tb_tests_rel.svh"
+  `include "spt_tb_tests_integ.svh"
   `include "spt_tb_tests.svh"
 endpackage

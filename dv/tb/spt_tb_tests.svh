@@ -32,6 +32,7 @@ function automatic spt_test make_test(string name, spt_env env);
   spt_test_boc_release_overwrite release_overwrite;
   spt_test_boc_pilot_recovery pilot_recovery;
   spt_test_no_signal no_signal;
+  spt_test_integ_lower integ_lower;
   int unsigned blocks;
   if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 0;
   case (name)
@@ -94,6 +95,10 @@ function automatic spt_test make_test(string name, spt_env env);
     "commit_in_slot": begin
       commit_in_slot = new(env, name);
       return commit_in_slot;
+    end
+    "integ_lower": begin
+      integ_lower = new(env, name);
+      return integ_lower;
     end
     "code_rewrite": begin
       code_rewrite = new(env, name);
