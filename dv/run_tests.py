@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the tests of dv/tests/tests.list on the simulator, in parallel.
+r"""Run the tests of dv/tests/tests.list on the simulator, in parallel.
 
 tests.list, one test a line (# starts a comment):
     name  filelist  top  seed  [-GNAME=VALUE | +plusarg ...]
@@ -10,9 +10,19 @@ test instead, run as `python3 script --seed seed extra...` (top is ignored).
 
 A test passes when the simulator exits 0, within the timeout, and its output
 has a line starting "TEST PASSED" and no line containing "TEST FAILED",
-"Error" or "FATAL". A failing test named in dv/tests/known_failing.list
-(name  reason...) counts as known failing and does not fail the run.
-Exit status: 0 if every other test passed, 1 if not, 2 if the lists are bad.
+"Error", "ERROR" or "FATAL", the failure lines of the log.
+
+dv/tests/known_failing.list, one test a line:
+    name  PATTERN  reason...
+PATTERN is one Python regular expression without whitespace (write a space
+as \s and # as \x23). A listed test that fails counts as KNOWN-FAIL, and
+does not fail the run, only when it ran to its end (within the timeout, with
+exit code 0 or 1 and not stopped by a signal) and its log has at least one
+failure line, each of which PATTERN finds with re.search. Any other failure
+of a listed test is a FAIL, printed with the reason. A listed test that
+passes is reported as PASS, with a note to take it off the list.
+Exit status: 0 if every test passed or failed as listed, 1 if not or if a
+list is bad.
 
 With --seeds N, every test whose stimulus is random runs at N other seeds
 instead of its listed one: 1000 * seed + k for k = 1 to N, so each run can be
@@ -42,7 +52,8 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-BAD_WORDS = ("TEST FAILED", "Error", "FATAL")
+BAD_WORDS = ("TEST FAILED", "Error", "ERROR", "FATAL")
+NORMAL_EXITS = (0, 1)
 RANDOM_CALLS = re.compile(r"\$urandom|\$random|\brandomize\s*\(|\$dist_")
 PYTHON_RANDOM = re.compile(r"default_rng|np\.random\.|\brandom\.seed")
 SEED_STRIDE = 1000
@@ -59,6 +70,45 @@ def read_list(path, min_fields):
             sys.exit(f"{path}:{num}: want at least {min_fields} fields: {line.strip()}")
         rows.append((num, fields))
     return rows
+
+
+def read_known(path):
+    """Entries of the known-failing list: name -> (compiled PATTERN, reason)."""
+    known = {}
+    if not path.exists():
+        return known
+    for num, f in read_list(path, 3):
+        name, pattern, reason = f[0], f[1], " ".join(f[2:])
+        if name in known:
+            sys.exit(f"{path}:{num}: test {name} listed twice")
+        try:
+            known[name] = (re.compile(pattern), reason)
+        except re.error as err:
+            sys.exit(f"{path}:{num}: PATTERN of {name} is not a regular expression: {err}")
+    return known
+
+
+def failure_lines(lines):
+    """Lines of a log that fail its test: those with a word of BAD_WORDS."""
+    return [line for line in lines if any(word in line for word in BAD_WORDS)]
+
+
+def unknown_failure(lines, code, timed_out, pattern):
+    """Why a failed run of a listed test is not the failure its entry names, or None if it is.
+
+    code is the exit code (negative for a signal), timed_out whether the runner stopped it.
+    """
+    if timed_out:
+        return "timed out"
+    if code not in NORMAL_EXITS:
+        return f"did not run to its end (exit {code})"
+    failing = failure_lines(lines)
+    if not failing:
+        return "no failure line in the log"
+    for line in failing:
+        if not pattern.search(line):
+            return f"failure not named by its entry: {line.strip()[:200]}"
+    return None
 
 
 def load_tests(path):
@@ -145,10 +195,14 @@ def command(args, sim):
     return sim + args
 
 
-def run_one(name, args, sim, timeout, logdir, logname=None):
-    """Run one test; return (passed, reason, seconds)."""
+def run_one(name, args, sim, timeout, logdir, logname=None, pattern=None):
+    """Run one test; return (passed, reason, seconds, unknown).
+
+    With the PATTERN of a known-failing entry, unknown says why a failure is not
+    the listed one (None when it is); without one it is None.
+    """
     if stopping.is_set():
-        return False, NOT_STARTED, 0.0
+        return False, NOT_STARTED, 0.0, None
     log = logdir / f"{logname or name}.log"
     cmd = command(args, sim)
     start = time.monotonic()
@@ -161,7 +215,7 @@ def run_one(name, args, sim, timeout, logdir, logname=None):
                                     stderr=subprocess.STDOUT, start_new_session=True)
         except OSError as err:
             out.write(f"# runner: cannot start the simulator: {err}\n")
-            return False, f"cannot start {cmd[0]}: {err.strerror}", 0.0
+            return False, f"cannot start {cmd[0]}: {err.strerror}", 0.0, "it did not start"
         with running_lock:
             running.add(proc.pid)
         try:
@@ -186,10 +240,14 @@ def run_one(name, args, sim, timeout, logdir, logname=None):
     for word in BAD_WORDS:
         if any(word in line for line in lines):
             reasons.append(f"'{word}' in log")
+    unknown = None
+    if reasons and pattern is not None:
+        unknown = unknown_failure(lines, rc, timed_out, pattern)
+        reasons.append("the listed failure" if unknown is None else f"not the listed failure: {unknown}")
     with open(log, "a") as out:
         out.write(f"# runner: {'PASS' if not reasons else 'FAIL: ' + '; '.join(reasons)}"
                   f" ({secs:.1f} s)\n")
-    return not reasons, "; ".join(reasons), secs
+    return not reasons, "; ".join(reasons), secs, unknown
 
 
 def main():
@@ -215,8 +273,7 @@ def main():
         sys.exit(f"--seed-first {opt.seed_first} is outside 1 to --seeds {opt.seeds}")
 
     tests = load_tests(ROOT / opt.list)
-    known_path = ROOT / opt.known
-    known = {f[0]: " ".join(f[1:]) for _, f in read_list(known_path, 1)} if known_path.exists() else {}
+    known = read_known(ROOT / opt.known)
     if opt.names:
         unknown = set(opt.names) - {name for name, _ in tests}
         if unknown:
@@ -263,11 +320,12 @@ def main():
     signal.signal(signal.SIGINT, signal.default_int_handler)
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
     try:
-        futures = {pool.submit(run_one, name, args, sim, opt.timeout, logdir, logname): (name, args, logname)
+        futures = {pool.submit(run_one, name, args, sim, opt.timeout, logdir, logname,
+                               known[name][0] if name in known else None): (name, args, logname)
                    for name, args, logname in runs}
         for fut in concurrent.futures.as_completed(futures):
             name, args, logname = futures[fut]
-            ok, reason, secs = fut.result()
+            ok, reason, secs, unknown = fut.result()
             label = f"{name} seed {args[2]}" if opt.seeds > 0 else name
             if reason == NOT_STARTED:
                 not_started.append(label)
@@ -275,10 +333,10 @@ def main():
             if ok:
                 passed += 1
                 status = "PASS"
-                note = f"  (listed as known failing: {known[name]}; it passes now)" if name in known else ""
-            elif name in known:
+                note = f"  (listed as known failing: {known[name][1]}; it passes now)" if name in known else ""
+            elif name in known and unknown is None:
                 known_failing += 1
-                status, note = "KNOWN-FAIL", f"  ({reason}; known: {known[name]})"
+                status, note = "KNOWN-FAIL", f"  ({reason}; known: {known[name][1]})"
                 failures.append((status, name, args[2], reason, logname))
             else:
                 failed += 1
@@ -304,7 +362,7 @@ def main():
             print(f"             rerun: {shlex.join(command(runs_args(runs, logname), sim))}")
 
     if known_failing:
-        print(f"known failing: {known_failing} (listed in dv/tests/known_failing.list)")
+        print(f"known failing: {known_failing} (listed in {opt.known})")
     if not_started:
         print(f"stopped: {len(not_started)} run(s) not started:")
         for label in not_started:

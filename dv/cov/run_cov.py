@@ -213,8 +213,9 @@ def run_logged(cmd, logfile, timeout):
     return code, time.monotonic() - start, cpu
 
 
-def test_verdict(logfile, code):
-    """Reasons a test failed, by the rules of dv/run_tests.py."""
+def test_verdict(logfile, code, pattern=None):
+    """Reasons a test failed, by the rules of dv/run_tests.py, and with the PATTERN
+    of a known-failing entry why a failure is not the listed one (None if it is)."""
     lines = logfile.read_text(errors="replace").splitlines()[1:]
     reasons = []
     if code is None:
@@ -226,7 +227,11 @@ def test_verdict(logfile, code):
     for word in run_tests.BAD_WORDS:
         if any(word in line for line in lines):
             reasons.append(f"'{word}' in log")
-    return reasons
+    unknown = None
+    if reasons and pattern is not None:
+        unknown = run_tests.unknown_failure(lines, code, code is None, pattern)
+        reasons.append("the listed failure" if unknown is None else f"not the listed failure: {unknown}")
+    return reasons, unknown
 
 
 # Coverage data
@@ -391,8 +396,7 @@ def main():
     if not tests:
         sys.exit(f"run_cov: no tests of {', '.join(BENCHES)} in {opt.list}")
     known_path = ROOT / opt.known
-    known = ({f[0]: " ".join(f[1:]) for _, f in run_tests.read_list(known_path, 1)}
-             if known_path.exists() else {})
+    known = run_tests.read_known(known_path)
     runs = read_runs(HERE / "runs.txt")
     unknown = set(runs) - {n for n, _ in run_tests.load_tests(ROOT / opt.list)}
     if unknown:
@@ -465,13 +469,14 @@ def main():
         logfile = out / "logs" / f"{name}.log"
         code, secs, cpu = run_logged(cmd, logfile, opt.timeout)
         spent[name] = (secs, cpu)
-        return test_verdict(logfile, code), secs, cpu
+        reasons, unknown = test_verdict(logfile, code, known[name][0] if name in known else None)
+        return reasons, unknown, secs, cpu
 
-    def judge(name, reasons, secs, cpu):
+    def judge(name, reasons, unknown, secs, cpu):
         if not reasons:
             status, note = "PASS", ""
-        elif name in known:
-            status, note = "KNOWN-FAIL", f"  ({'; '.join(reasons)}; known: {known[name]})"
+        elif name in known and unknown is None:
+            status, note = "KNOWN-FAIL", f"  ({'; '.join(reasons)}; known: {known[name][1]})"
         else:
             status, note = "FAIL", f"  ({'; '.join(reasons)}) see {opt.out}/logs/{name}.log"
             failures.append(f"{name}: {'; '.join(reasons)}")
@@ -499,9 +504,9 @@ def main():
                 if kind == "build":
                     ok = build(item)
                 else:
-                    reasons, secs, cpu = run(item)
+                    reasons, unknown, secs, cpu = run(item)
             except Exception as err:  # a fault here must fail the run, not hang it
-                ok, reasons, secs, cpu = False, [f"run_cov fault: {err!r}"], 0.0, 0.0
+                ok, reasons, unknown, secs, cpu = False, [f"run_cov fault: {err!r}"], "run_cov fault", 0.0, 0.0
             if kind == "build":
                 with lock:
                     for test in tests_of[item]:
@@ -513,7 +518,7 @@ def main():
                             failures.append(f"{test[0]}: build failed")
             else:
                 with lock:
-                    judge(item[0], reasons, secs, cpu)
+                    judge(item[0], reasons, unknown, secs, cpu)
             with lock:
                 left[0] -= 1
                 if left[0] == 0:

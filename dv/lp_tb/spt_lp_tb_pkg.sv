@@ -454,9 +454,10 @@ package spt_lp_tb_pkg;
     int           trace_channel;
     bit           verbose;
 
-    // Counts
+    // Counts, and statistical targets missed
     int           errors;
     int           messages;
+    string        misses[$];
     int           accepted;
     int           dropped;
     int           dumps_checked;
@@ -514,6 +515,7 @@ package spt_lp_tb_pkg;
       first_present = -1;
       errors = 0;
       messages = 0;
+      misses.delete();
       accepted = 0;
       dropped = 0;
       dumps_checked = 0;
@@ -535,6 +537,12 @@ package spt_lp_tb_pkg;
       if (messages < MAX_MESSAGES) $display("[%0d] MISMATCH %s", cycle, text);
       else if (messages == MAX_MESSAGES) $display("[%0d] further mismatches not shown", cycle);
       messages++;
+    endfunction
+
+    // Record a statistical target that the run missed; a mismatch still takes precedence at the end
+    function void miss(string text);
+      misses.push_back(text);
+      $display("[%0d] MISSED %s", cycle, text);
     endfunction
 
     // Queue stimulus

@@ -836,7 +836,13 @@ module tb_lp #(
       $display("TEST FAILED: %s, %0d mismatches", test_name, env.errors);
       $fatal(1, "mismatches");
     end
-    $display("TEST PASSED: %s", test_name);
+
+    // A run that only missed targets ends with $finish, because the closing line of $fatal would be a
+    // failure line that no known-failing entry can tell apart. The runner fails it on these lines.
+    if (env.misses.size() != 0)
+      foreach (env.misses[i]) $display("TEST FAILED: %s, target missed: %s", test_name, env.misses[i]);
+    else
+      $display("TEST PASSED: %s", test_name);
     $finish;
   end
 

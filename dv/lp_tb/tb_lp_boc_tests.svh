@@ -374,7 +374,9 @@
         off_peak++;
     end
     $display("side peak: %s; %s", boc_counts(), boc_trigger_counts());
-    if (off_peak != 0) env.error($sformatf("side peak: %0d channels did not end locked on the main peak", off_peak));
+    if (off_peak != 0)
+      env.miss($sformatf("side peak: %0d of %0d channels did not end locked on the main peak", off_peak,
+                         active.size()));
     if (env.model.triggers[TRIGGER_ENERGY] == 0) env.error("side peak: the energy test never tripped");
     if (VEVL_ENABLE != 0 && env.model.triggers[TRIGGER_WATCHDOG] == 0)
       env.error("side peak: the watchdog never tripped");

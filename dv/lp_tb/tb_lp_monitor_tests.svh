@@ -370,17 +370,17 @@
         if (after_settle == 0)
           env.error("main peak: no dump after settling");
         else if (percent(flagged_after_settle, after_settle) > max_flagged)
-          env.error($sformatf("main peak: %.3f%% of dumps after settling flagged, at most %.2f%% allowed",
-                              percent(flagged_after_settle, after_settle), max_flagged));
+          env.miss($sformatf("main peak: %.3f%% of dumps after settling flagged, at most %.2f%% allowed",
+                             percent(flagged_after_settle, after_settle), max_flagged));
         if (starts_total[0] + starts_total[1] != 0)
-          env.error($sformatf("main peak: %0d recoveries started", starts_total[0] + starts_total[1]));
-        if (idled != 0) env.error($sformatf("main peak: %0d idle status words", idled));
+          env.miss($sformatf("main peak: %0d recoveries started", starts_total[0] + starts_total[1]));
+        if (idled != 0) env.miss($sformatf("main peak: %0d idle status words", idled));
       end
 
       // Share of channels that must end on the main peak (98 is the pull-in target at 40 dB-Hz)
       if (end_on_main * 100 < min_on_peak * NUM_CHANNELS)
-        env.error($sformatf("main peak: %0d of %0d channels end on the main peak, %0d%% required",
-                            end_on_main, NUM_CHANNELS, min_on_peak));
+        env.miss($sformatf("main peak: %0d of %0d channels end on the main peak, %0d%% required",
+                           end_on_main, NUM_CHANNELS, min_on_peak));
     end else begin
       $display("%s", $sformatf({"monitor rates side: cn0 %.1f, handover at +/-%.3f chip: first side-peak ",
                 "flag at dump min %0d median %0d max %0d (%0d channels); recovery started at dump min %0d median %0d ",
@@ -402,8 +402,8 @@
         env.error($sformatf("side peak: %0d of %0d channels started no recovery",
                             NUM_CHANNELS - recovery_delays.size(), NUM_CHANNELS));
       if (end_on_main * 100 < min_on_peak * NUM_CHANNELS)
-        env.error($sformatf("side peak: %0d of %0d channels end on the main peak, %0d%% required",
-                            end_on_main, NUM_CHANNELS, min_on_peak));
+        env.miss($sformatf("side peak: %0d of %0d channels end on the main peak, %0d%% required",
+                           end_on_main, NUM_CHANNELS, min_on_peak));
     end
   endtask
 
@@ -534,8 +534,8 @@
             void'(covering[c].pop_front());
             trials_judged[p]++;
             if (mrec.flags[FLAG_CYCLE_SLIP]) trials_flagged[p]++;
-            else env.error($sformatf("channel %0d (%s): record of sample %0d after a carrier step of %.2f cycle at dump %0d has no cycle-slip flag",
-                                     c, names[p], mrec.sample, step, step_at[c]));
+            else env.miss($sformatf("channel %0d (%s): record of sample %0d after a carrier step of %.2f cycle at dump %0d has no cycle-slip flag",
+                                    c, names[p], mrec.sample, step, step_at[c]));
           end
         end
       end
@@ -553,8 +553,8 @@
         if (counted[p] == 0)
           env.error($sformatf("slip rates %s: no dump counted", names[p]));
         else if (real'(flagged[p]) > max_rate * real'(counted[p]))
-          env.error($sformatf("slip rates %s: %0d flagged dumps in %0d, above %.1e", names[p], flagged[p],
-                              counted[p], max_rate));
+          env.miss($sformatf("slip rates %s: %0d flagged dumps in %0d, above %.1e", names[p], flagged[p],
+                             counted[p], max_rate));
       end else begin
         $display("%s", $sformatf("slip steps %s: %.1f dB-Hz, %0d steps of %.2f cycle, %0d judged, %0d flagged in the record that covers them",
                                  names[p], cn0, trials[p], step, trials_judged[p], trials_flagged[p]));

@@ -144,7 +144,7 @@ def classify(name, row, test, sim, timeout):
     note, args = prepare(row, test, work)
     if args is None:
         return note, f"'{row['old']}' not found in {row['file']}", 0.0
-    passed, reason, secs = run_tests.run_one(row["test"] if row else name, args, sim, timeout, ROOT / work)
+    passed, reason, secs, _ = run_tests.run_one(row["test"] if row else name, args, sim, timeout, ROOT / work)
     log = ROOT / work / f"{row['test'] if row else name}.log"
     text = log.read_text(errors="replace").splitlines()
     detail = ", ".join(x for x in (note, f"log {log.relative_to(ROOT)}") if x)
@@ -191,7 +191,7 @@ def main():
     tests = dict(run_tests.load_tests(ROOT / "dv/tests/tests.list"))
     tests.update(run_tests.load_tests(HERE / "tests/tests.list"))
     known_path = ROOT / "dv/tests/known_failing.list"
-    known = {f[0] for _, f in run_tests.read_list(known_path, 1)} if known_path.exists() else set()
+    known = set(run_tests.read_known(known_path))
     missing = sorted({r["test"] for r in rows} - set(tests))
     if missing:
         sys.exit(f"mutants: tests in neither tests.list: {' '.join(missing)}")
