@@ -5,6 +5,7 @@ import argparse
 import os
 import sys
 import time
+import traceback
 from pathlib import Path
 
 # Run single-threaded, because the test runner runs tests in parallel
@@ -17,8 +18,13 @@ import scipy  # noqa: E402
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import pcf_model as pm  # noqa: E402
 
-# Signals and spacings under test, as (m, n, delta in chips)
+# Signals and spacings of the equation and noise checks, as (m, n, delta in chips)
 SIGNALS = ((1, 1, 0.2), (2, 1, 0.05), (6, 1, 1.0 / 16.0))
+
+# Every supported order as sine-BOC(M/2,1) at the recommended spacing 2/(5M), then the spacings above
+ORDERS = (2, 4, 6, 8, 10, 12)
+SCURVE_CASES = tuple((M // 2, 1, 2.0 / (5.0 * M)) for M in ORDERS) + SIGNALS[1:]
+CROSSINGS = "S-curve crossings"
 KAPPAS = np.round(np.arange(0.0, 0.5001, 0.05), 2)
 GRID = 2400
 SPAN = 1.0
@@ -30,12 +36,13 @@ class Checker:
         self.failures = []
         self.checks = 0
 
-    def expect(self, ok, label, detail=""):
+    def expect(self, ok, label, detail="", summary=None):
         self.checks += 1
         status = "ok" if ok else "FAIL"
         print(f"  {status:<4} {label}{': ' + detail if detail else ''}", flush=True)
         if not ok:
-            self.failures.append(label)
+            note = detail if summary is None else summary
+            self.failures.append(f"{label}{': ' + note if note else ''}")
 
     def close(self, label, got, want, tol):
         error = float(np.max(np.abs(np.asarray(got) - np.asarray(want))))
@@ -111,8 +118,7 @@ def check_front_end(check, rng, front_ends):
 def check_pcf(check, front_ends):
     print("== PCF, equation (41) against (18) and (23)", flush=True)
     tau = np.linspace(-1.5, 1.5, 6001)
-    for m, n, _ in SIGNALS:
-        M = 2 * m // n
+    for M in ORDERS:
         worst_closed = worst_direct = worst_filtered = 0.0
         for kappa in KAPPAS:
             gated = pm.pcf_gated(M, kappa, tau)
@@ -127,6 +133,7 @@ def check_pcf(check, front_ends):
 
 
 def crossing_case(check, label, tau, curve):
+    """Count the crossings of one S-curve and expect a single stable one at tau = 0."""
     found = pm.zero_crossings(tau, curve, lobe=LOBE)
     step = tau[1] - tau[0]
     at_zero = (len(found.stable) == 1 and found.stable[0][0] <= 0.0 <= found.stable[0][1]
@@ -139,7 +146,8 @@ def crossing_case(check, label, tau, curve):
         inner = min(min(abs(a), abs(b)) for a, b in found.unstable)
         side = np.max(np.abs(curve[np.abs(tau) >= inner])) / np.max(np.abs(curve))
         detail += f", side lobes up to {side:.3f} of the peak"
-    check.expect(at_zero, label, detail)
+    summary = f"{len(found.stable)} stable, {len(found.unstable)} unstable, want 1 stable at tau = 0"
+    check.expect(at_zero, label, detail, summary)
     return len(found.stable), len(found.unstable)
 
 
@@ -148,7 +156,7 @@ def check_scurves(check, front_ends):
           flush=True)
     tau = np.arange(-int(SPAN * GRID), int(SPAN * GRID) + 1) / GRID
     table = []
-    for m, n, delta in SIGNALS:
+    for m, n, delta in SCURVE_CASES:
         M = 2 * m // n
         front_end = front_ends[M]
         for kappa in KAPPAS:
@@ -177,8 +185,9 @@ def check_scurves(check, front_ends):
             want = pm.s_curve_slope(M, used, delta)
             check.expect(abs(slope - want) <= 1e-6 * abs(want), f"{head} slope at 0, equation (29)",
                          f"{slope:.4f} per chip")
-            plain = crossing_case(check, f"{head} unfiltered", tau, curve)
-            filtered = crossing_case(check, f"{head} {front_end.bandwidth / 1e6:g} MHz",
+            case = f"{name(m, n)} delta={delta:.4f}"
+            plain = crossing_case(check, f"{CROSSINGS} {case} unfiltered kappa={kappa:.2f}", tau, curve)
+            filtered = crossing_case(check, f"{CROSSINGS} {case} {front_end.bandwidth / 1e6:g} MHz kappa={kappa:.2f}",
                                      tau, pm.s_curve(M, used, delta, tau, front_end))
             table.append((m, n, delta, kappa, plain, filtered))
     return table
@@ -237,13 +246,29 @@ def check_loops(check):
 
 
 def parse_filters(text, order):
-    bandwidths = {2: 4.0, 4: 4.0, 12: 4.0}
+    bandwidths = {M: 4.0 for M in ORDERS}
     if text:
         for item in text.split(","):
             key, value = item.split("=")
+            if int(key) not in bandwidths:
+                raise ValueError(f"--filter-mhz: M={key} is not a supported order {ORDERS}")
             bandwidths[int(key)] = float(value)
-    return {2 * m // n: pm.FrontEnd(m, n, bandwidth=bandwidths[2 * m // n] * 1e6, order=order)
-            for m, n, _ in SIGNALS}
+    return {M: pm.FrontEnd(M // 2, 1, bandwidth=bandwidths[M] * 1e6, order=order) for M in ORDERS}
+
+
+def print_table(table, front_ends):
+    """Print stable/unstable crossing counts, one row a signal, spacing and filter."""
+    print("== stable/unstable crossings over +/-1 chip by kappa", flush=True)
+    print(f"  {'signal':<9} {'delta':>6} {'filter':>10}  " + " ".join(f"{k:>7.2f}" for k in KAPPAS))
+    cases = dict.fromkeys((m, n, delta) for m, n, delta, *_ in table)
+    for m, n, delta in cases:
+        rows = [row for row in table if row[:3] == (m, n, delta)]
+        bandwidth = f"{front_ends[2 * m // n].bandwidth / 1e6:g} MHz"
+        for column, filter_name in ((4, "unfiltered"), (5, bandwidth)):
+            cells = [row[column] if isinstance(row[column], str) else f"{row[column][0]}/{row[column][1]}"
+                     for row in rows]
+            print(f"  {name(m, n):<9} {delta:6.4f} {filter_name:>10}  "
+                  + " ".join(f"{cell:>7}" for cell in cells), flush=True)
 
 
 def main():
@@ -267,17 +292,23 @@ def main():
     check_noise(check, rng)
     check_loops(check)
 
-    print("== stable/unstable crossings (unfiltered | filtered)")
-    text = lambda x: x if isinstance(x, str) else f"{x[0]}/{x[1]}"
-    for m, n, delta, kappa, plain, filtered in table:
-        print(f"  {name(m, n):<9} delta={delta:.4f} kappa={kappa:.2f}  {text(plain):>8} | {text(filtered)}")
+    print_table(table, front_ends)
     print(f"{check.checks} checks, {len(check.failures)} failed, {time.monotonic() - start:.1f} s")
+
+    # Print one line a failed check, so that a list entry can name the crossing misses alone
+    for failure in check.failures:
+        print(f"TEST FAILED: {failure}")
     if check.failures:
-        print(f"TEST FAILED: {len(check.failures)} checks, first: {check.failures[0]}")
         return 1
     print("TEST PASSED")
     return 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    # Report a crash as a failure of its own, so that it is never taken for a known crossing miss
+    try:
+        sys.exit(main())
+    except Exception:
+        traceback.print_exc()
+        print("TEST FAILED: test stopped by an exception")
+        sys.exit(2)
