@@ -74,7 +74,8 @@ Sample counter
    Every accepted input sample (``sample_valid`` high, not in reset) takes the
    value of a 64-bit counter and then increments it. The first sample after
    reset has count 0. A tracking baseband that counts the same stream from the
-   same reset gives the same counts.
+   same reset gives the same counts. ``sample_valid`` may be high in every
+   cycle.
 
 Resampler
    A 32-bit rate NCO with increment ``RATE`` (register ``CAP_RATE``) sets the
@@ -107,10 +108,11 @@ Input power
    ``2^PWR_LOG`` consecutive resampler outputs (``CAP_CTRL[12:8]``, 4 to 16).
    At the end of each window ``PWR_MEAN`` takes the sum shifted right by
    ``PWR_LOG`` (truncated), ``PWR_COUNT`` increments, and the next window
-   starts. Reset and the command PWR_RESTART start a new window with the next
-   output and clear ``PWR_COUNT``. The window runs on every resampler output,
-   whether or not a capture is running, across capture restarts. While
-   ``RATE`` is below its minimum the power measurement is undefined.
+   starts. A new ``PWR_LOG`` takes effect at the next window. Reset and the
+   command PWR_RESTART start a new window with the next output and clear
+   ``PWR_COUNT``. The window runs on every resampler output, whether or not a
+   capture is running, across capture restarts. While ``RATE`` is below its
+   minimum the power measurement is undefined.
 
 Capture
    The command CAPTURE starts a capture of ``CAP_LEN`` outputs (a multiple of 4,
@@ -122,7 +124,9 @@ Capture
    resampler restarts (phase 0, sums 0, before the sample is added), and its
    count is reported in ``CAP_START``. The capture stores the next ``CAP_LEN``
    outputs, then ends, sets the snapshot valid with length ``CAP_LEN`` and
-   raises CAPTURE_DONE.
+   raises CAPTURE_DONE. A capture uses the ``RATE``, ``SHIFT``, ``CAP_LEN``,
+   TIMED and ``CAP_AT`` of its CAPTURE command, and writes during it take
+   effect when it ends.
 
    The snapshot becomes invalid when a capture starts (at the command) and stays
    invalid until that capture ends. Output ``s`` of the capture (``s`` from 0)
@@ -391,7 +395,8 @@ beat of each. Reserved bits are 0.
      - [31:16] multiply saturations of the recorded bins, [15:0] inverse FFT saturations of the recorded bins
 
 Every saturation count stops at 0xFFFF. The causes are 0 DONE, 1 ABORTED, 2
-PARITY and 3 CANCELLED. The cycle count runs from the cycle in which the job
+PARITY and 3 CANCELLED. In a CANCELLED summary, ``CAP_START`` and the cycle
+count are undefined. The cycle count runs from the cycle in which the job
 leaves the queue to the cycle in which its summary's first beat enters the
 record FIFO. The cycle in which the job leaves the queue counts as 0. Its value depends on stream backpressure and is not part of the
 bit-exact model, which checks it against the bound in Timing.

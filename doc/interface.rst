@@ -78,12 +78,15 @@ sample is accepted in a cycle with ``sample_valid`` high while
 ``floor(n/512)`` at offset ``n mod 512``. Inside the block, and in records,
 blocks are named by a 32-bit block tag (block number mod 2^32) and samples by a
 41-bit sample tag ``{block tag, offset}``. Two block tags are compared as
-serial numbers: ``a`` is before ``b`` when bit 31 of ``a - b`` is set.
+serial numbers: ``a`` is before ``b`` when bit 31 of ``a - b`` is set. Tags
+exactly 2^31 apart count as before each other, so a START naming a block 2^31
+ahead is refused with START_LATE.
 
 The front end must present at most one sample in any four consecutive cycles,
-and on average no more than one in ten. A block is handed to the engines when
-its 512th sample is accepted. If the next block is complete before an engine
-has finished the previous one, that engine has overrun (see `Errors`_).
+and any 512 consecutive samples must span at least 4,608 cycles. A block is
+handed to the engines when its 512th sample is accepted. If the next block is
+complete before an engine has finished the previous one, that engine has
+overrun (see `Errors`_).
 
 The intake also keeps the input power average used as the noise reference. For
 each block it forms ``bp``, the sum over the block's samples of
@@ -115,11 +118,14 @@ Handover
    START names a start block. The handover words give the channel's state at
    the first sample of that block: code chip and fraction, code rate, carrier
    phase and rate, the chip inside the epoch, the epoch count inside the
-   integration and the secondary-code index. The channel then uses the latest
-   committed configuration. START is refused with cause START_LATE unless the
-   start block is at least one block after the block being filled. START on a
-   running channel restarts it. The old session keeps running until the start
-   block, and none of its records are used.
+   integration and the secondary-code index. START copies the handover words,
+   and later writes to them do not change it. The channel then uses the latest
+   committed configuration. START is refused with cause START_LATE when the start
+   block is the block being filled or before it. The start
+   block is judged against the block being filled about 16 cycles after the
+   START write is performed. START on a running channel restarts it. The old
+   session keeps running until the start block, and none of its records are
+   used.
 
 Sessions
    Every accepted START, every STOP and every stop of a channel by an error
@@ -168,7 +174,7 @@ Per channel, the engine holds the NCO state:
      - Chip index inside the epoch, ``0 <= echip < epoch_len``.
    * - ``ecount``
      - 8
-     - Epoch index inside the integration, ``0 <= ecount < integ_epochs``.
+     - Epoch index inside the integration. ``ecount < integ_epochs`` holds from the first epoch boundary on.
    * - ``sec``
      - 11
      - Secondary-code index, ``0 <= sec < max(sec_len, 1)``.
@@ -201,16 +207,19 @@ performs these steps in order.
    ``rate``. On a carry, ``chip`` increments and wraps to 0 at ``code_len``.
    On that wrap ``sec`` increments and wraps at ``sec_len`` (it stays 0 when
    ``sec_len`` is 0). On the same carry ``echip`` increments and wraps to 0 at
-   ``epoch_len``. On that wrap ``ecount`` increments and wraps to 0 at
-   ``integ_epochs``. On that wrap the boundary flag is set.
+   ``epoch_len``. On that wrap ``ecount`` increments, and it wraps to 0 when it
+   reaches or passes ``integ_epochs``. On that wrap the boundary flag is set.
 
 An integration must span at least 1,024 samples. The host is responsible for
 this, because it depends on the code rate. Integrations of 1 to 20 ms are the
 normal use, and shorter codes are allowed for tests.
 
 The start sample itself never dumps, so the first dump after a handover holds
-a partial integration. A code step ``s`` (34 bits signed, chips times 2^32)
-forms ``t = frac + s`` and ``d = floor(t / 2^32)`` (-2 to +2). ``frac`` becomes
+a partial integration. A START checks ``ecount`` against the configuration
+committed at the command, and a later COMMIT can lower ``INTEG_EPOCHS`` to or
+below it. The first epoch boundary then wraps ``ecount`` and ends the
+integration. A code step ``s`` (34 bits signed, chips times 2^32) forms
+``t = frac + s`` and ``d = floor(t / 2^32)`` (-2 to +2). ``frac`` becomes
 ``t mod 2^32``, ``chip`` becomes ``(chip + d) mod code_len`` and ``echip``
 becomes ``(echip + d) mod epoch_len``. ``sec`` moves by one when ``chip``
 wraps. ``ecount`` is unchanged, and no dump is caused by a step.
@@ -347,6 +356,7 @@ Monitor
 
 Filters
    A coefficient word holds a 16-bit mantissa ``m`` and a 5-bit shift ``s``.
+   ``m`` is unsigned (0 to 65,535).
    A term is ``T(c, x) = (m * x) << s`` in 64-bit signed arithmetic, with ``x``
    one of the 16-bit signed errors. The tracking set (``COEF_TRACK``) is used
    while the channel has carrier lock, and the wide set (``COEF_WIDE``)
@@ -382,9 +392,9 @@ Lock monitor
 The monitor keeps, per channel, the average prompt power, the phase-lock
 indicator and the lock counters. Every test is referenced to a noise floor
 computed from the input power, so pure noise does not look like a signal.
-Every session event clears the channel's counts, both locks, its C/N0 and its
-saturation bit, so a marker of a new session before its first dump reports
-C/N0 0 and no lock.
+Every session event clears the channel's counts, both locks, its C/N0, its
+saturation bit and its side-peak and recovery flags, so a marker of a new
+session before its first dump reports C/N0 0 and no lock.
 
 #. ``pw = |P|^2`` from the CORDIC magnitude (60 bits).
 #. ``nf = (nsamp * power_ref * 114 * MON3.NBW) >> 29``, exact, with no
@@ -400,9 +410,10 @@ C/N0 0 and no lock.
    ``LOCK_ON`` dumps that a false lock would need.
 #. The signal is present when ``16 * pp > MON0.SIG_THR * nf``.
 #. Code lock. A present dump clears the absence count and increments the
-   presence count (saturating at 255). An absent dump does the opposite. Code
-   lock is set when the presence count reaches ``MON0.LOCK_ON`` and cleared
-   when the absence count reaches ``MON0.LOCK_OFF``.
+   presence count (saturating at 255). An absent dump does the opposite. Lock
+   is set on a present dump when the presence count is at or above
+   ``MON0.LOCK_ON``, and cleared on an absent dump when the absence count is
+   at or above ``MON0.LOCK_OFF``, so a limit of 0 acts as 1.
 #. Phase-lock indicator. ``pli = |pe| << 8`` on the first dump of a session,
    otherwise ``pli = pli + (((|pe| << 8) - pli) >>> MON0.AVG_SHIFT)`` (24 bits).
    A dump is phase-good when code lock is set and ``pli < MON1.PLI_THR << 8``.
@@ -476,13 +487,12 @@ PCF discriminator
    and ``l = R_L``.
 
 Kappa ramp
-   At the first dump of a session and at the start of a recovery, ``k`` is set
-   to ``KAPPA.PULL``. After each dump, if code lock is clean (see Reported
-   lock below) and has been clean on the last ``REC1.RAMP_HOLD`` dumps in a
-   row, ``k`` becomes
+   At the first dump of a session ``k`` is set to ``KAPPA.PULL`` before that
+   dump is processed, and at the start of a recovery after the dump that starts
+   it. After each dump, if code lock is clean (see Reported lock below) and has
+   been clean on the last ``REC1.RAMP_HOLD`` dumps in a row, ``k`` becomes
    ``min(k + KAPPA.STEP, KAPPA.TRACK)``. A dump uses the ``k`` that stood
-   before it was processed. Records carry the current ``k`` in flag bits
-   15:8.
+   before it was processed. Records carry the current ``k`` in flag bits 15:8.
 
 Energy test
    The kappa = 0 combination ``q_E = max(0, |E1| + |E2| - 2 |c|)`` (and
@@ -524,7 +534,8 @@ Test counts
    * A bad dump increments the fail count, clears the pass count and clears the
      clean bit.
    * A good dump clears the fail count and increments the pass count. The
-     clean bit is set when the pass count reaches ``MON0.LOCK_ON``.
+     clean bit is set when the pass count is then at or above
+     ``MON0.LOCK_ON``, so a ``LOCK_ON`` of 0 acts as 1.
    * A dump that is neither clears the pass count and keeps the fail count and
      the clean bit.
 
@@ -532,13 +543,14 @@ Test counts
    ``MON0.LOCK_OFF`` to ``LOCK_OFF``, and the watchdog on a dump that raises its
    fail count from below ``MON2.WD_LIMIT`` to ``WD_LIMIT``. A limit of 0
    therefore never trips. A test is clean when its clean bit is set and the
-   tests have settled. The first dump of a session, the start of a recovery
-   and the dump skipped after a sweep's second return step clear both counts
-   and the clean bit of both tests, and neither test is evaluated from the
-   start of a recovery through that skipped dump. The averages ``ea``, ``ve``
-   and ``vl`` hold over the same dumps, up to the seeding at the skipped dump.
-   Because the clean bits are cleared at the start of a recovery, the dump that
-   starts it carries the side-peak flag whatever its cause.
+   tests have settled. The first dump of a session clears both counts and the
+   clean bit of both tests, and is then evaluated as a settling dump. The start
+   of a recovery and the dump skipped after a sweep's second return step clear
+   them too, and neither test is evaluated from the start of a recovery through
+   that skipped dump. The averages ``ea``, ``ve`` and ``vl`` hold over the same
+   dumps, up to the seeding at the skipped dump. Because the clean bits are
+   cleared at the start of a recovery, the dump that starts it carries the
+   side-peak flag whatever its cause.
 
 Settling
    A settle count (8 bits) is set to ``MON1.SETTLE`` on the first dump of a
@@ -611,43 +623,43 @@ Cycle slips
    clears carrier lock far more often than the slip target allows.
 
 Recovery
-   Recovery starts on a tracking dump when code lock has not been clean
-   within ``REC1.WAIT`` dumps of the first dump of a session or of the end of
-   the last recovery, when code lock is lost, or when the energy test or the
-   watchdog trips. Code lock is lost on a dump whose absence count reaches
-   ``LOCK_OFF`` while presence held the lock before it, which clears the lock.
-   A loss on a settling dump starts no recovery, and the tests cannot trip
-   while settling, so only the ``WAIT`` rule can start a recovery while the
-   tests settle. It sets ``k`` to ``KAPPA.PULL``, switches to the wide
-   coefficient set, holds the DLL state and leaves out the DLL terms from the
-   code rate. It also holds ``w1`` and ``w2`` and leaves out every PLL and FLL
-   term, so the carrier rate stays ``w1 >>> 24``, because the sweep's dumps on
-   noise or on a negative side lobe (where P changes sign) would drive the
-   carrier loop with false errors. Both holds last from the dump that starts
-   the recovery through the dump skipped after the second return step. It
-   then visits ``REC0.COUNT`` offsets ``o_j = -1.5 + j * REC0.STEP / 2^16``
-   chips from the code position at which it started, each by a code step in an
-   NCO update. The dump that follows a step is skipped, and the next
-   ``REC0.DWELL`` dumps are averaged into the offset's PCF energy and its
-   presence (``16 pp > SIG_THR * nf`` at the end of the dwell). At the first
-   dwell dump ``pp`` is reseeded to that dump's ``pw``, and later dwell dumps
-   average as usual. After the last offset the code steps to the offset with
-   the largest PCF energy among those with signal present, the first one on a
-   tie, and tracking resumes. Because a code step is limited to 2 chips, the
-   return is made in two updates, the first stepping half the distance
-   (arithmetic shift right by one, in chips times 2^32) and the second the
-   rest, and the dump after each is skipped. The dump skipped after the second
-   return step also clears code lock and its presence and absence counts, so
-   code lock (and with it carrier lock) is reported again only after
-   ``LOCK_ON`` present dumps at the new offset, and it restarts settling (see
-   Settling above), so no lock is reported for ``MON1.SETTLE`` dumps after the
-   return. The presence counts run on through the sweep, and without this a
-   return to an offset where noise passed the presence test would report lock
-   at once. A sweep without such an offset fails and the sweep starts again.
-   The channel goes idle with cause RECOVERY_FAILED, and raises the interrupt,
-   when ``REC0.MAX_FAIL`` sweeps in a row have failed, or when that many
-   recoveries in a row ended without code lock being clean for
-   ``REC1.LOCK_HOLD`` dumps in between.
+   Recovery starts on the ``REC1.WAIT``-th tracking dump without clean lock,
+   counting the session's first dump, or the first tracking dump after a
+   return, as one. A ``WAIT`` of 0 acts as 1, and a dump with clean lock stops
+   this count until the next return. Recovery also starts on a tracking dump
+   when code lock is lost, or when the energy test or the watchdog trips. Code
+   lock is lost on an absent dump that clears the lock held before it. A loss
+   on a settling dump starts no recovery, and the tests cannot trip while
+   settling, so only the ``WAIT`` rule can start a recovery while the tests
+   settle. A recovery switches to the wide coefficient set and holds the DLL
+   state, and during a recovery the code rate is ``CODE_NOMINAL + aid``. It
+   also holds ``w1`` and ``w2`` and leaves out every PLL and FLL term, so the
+   carrier rate stays ``w1 >>> 24``, because the sweep's dumps on noise or on a
+   negative side lobe (where P changes sign) would drive the carrier loop with
+   false errors. Both holds last from the dump that starts the recovery through
+   the dump skipped after the second return step. It then visits ``REC0.COUNT``
+   offsets ``o_j = -1.5 + j * REC0.STEP / 2^16`` chips from the code position
+   at which it started, each by a code step in an NCO update. The dump that
+   follows a step is skipped, and the next ``REC0.DWELL`` dumps are averaged
+   into the offset's PCF energy and its presence (``16 pp > SIG_THR * nf`` at
+   the end of the dwell). At the first dwell dump ``pp`` is reseeded to that
+   dump's ``pw``, and later dwell dumps average as usual. After the last offset
+   the code steps to the offset with the largest PCF energy among those with
+   signal present, the first one on a tie, and tracking resumes. Because a code
+   step is limited to 2 chips, the return is made in two updates, the first
+   stepping half the distance (arithmetic shift right by one, in chips times
+   2^32) and the second the rest, and the dump after each is skipped. The dump
+   skipped after the second return step also clears code lock and its presence
+   and absence counts, so code lock (and with it carrier lock) is reported
+   again only after ``LOCK_ON`` present dumps at the new offset, and it
+   restarts settling (see Settling above), so no lock is reported for
+   ``MON1.SETTLE`` dumps after the return. The presence counts run on through
+   the sweep, and without this a return to an offset where noise passed the
+   presence test would report lock at once. A sweep without such an offset
+   fails and the sweep starts again. The channel goes idle with cause
+   RECOVERY_FAILED, and raises the interrupt, when ``REC0.MAX_FAIL`` sweeps in
+   a row have failed, or when that many recoveries in a row ended without code
+   lock being clean for ``REC1.LOCK_HOLD`` dumps in between.
 
    ``REC0.STEP`` must be narrower than the PCF half-width at the pull-in
    kappa, ``w = (1 - k)/(M (2 - k))`` chip, and ``(COUNT - 1) STEP`` must
@@ -657,38 +669,37 @@ Recovery
    ``(COUNT - 1) STEP < 3 * 2^16`` and ``(COUNT - 1) STEP >= 4 * 2^16``.
 
 Details of the rules above
-   The last ``RAMP_HOLD`` dumps of the kappa ramp include the current one.
-   A sweep that fails starts again
-   from the first offset, returning there in two half steps with the dump after
-   each skipped. The energy of an offset is the sum of ``en`` over its
-   ``DWELL`` dumps, and a ``DWELL`` of 0 counts as 1. The rule on recoveries
-   without lock is applied at the end of each recovery, so a ``MAX_FAIL`` of 1
-   idles the channel at its first return without lock. The status of the dump
-   that idles a channel carries ``recovery`` set after failed sweeps and clear
-   after the recoveries rule. Kappa keeps its value from a session event until
-   the session's first dump. The cycle-slip bit is not cleared by a session
-   event. Settling and the C/N0 floor, like the two tests, apply to sine-BOC
-   channels only.
+   The last ``RAMP_HOLD`` dumps of the kappa ramp include the current one. A
+   sweep that fails starts again from the first offset, returning there in two
+   half steps with the dump after each skipped. The energy of an offset is the
+   sum of ``en`` over its ``DWELL`` dumps, and a ``DWELL`` of 0 counts as 1.
+   The rule on recoveries without lock is applied at the end of each recovery,
+   so a ``MAX_FAIL`` of 1 idles the channel at its first return without lock. A
+   ``MAX_FAIL`` of 0 acts as 1. The status of the dump that idles a channel
+   carries ``recovery`` set after failed sweeps and clear after the recoveries
+   rule. Kappa keeps its value from a session event until the session's first
+   dump. The cycle-slip bit is not cleared by a session event. Settling and the
+   C/N0 floor, like the two tests, apply to sine-BOC channels only.
 
 Record release
    A measurement record is held in the loop processor until ``MON1.WINDOW``
-   dumps of the channel whose epoch sample is after the measurement sample
-   have been processed. Its code-lock flag is then set only if code lock was
-   reported after every one of those dumps, its side-peak flag is set if any of
-   them set it, and its cycle-slip flag is set if the marker's was set or any
-   of them flagged a slip. C/N0 and the other flags are those of the marker. A
-   second marker of the channel, or a session event, releases a held record at
-   once with the side-peak flag set and the code-lock flag of the window dumps
-   seen so far, or, when no window dump has been seen, the code-lock flag of
-   the marker, and the cycle-slip flag of the marker and of the window dumps
-   seen so far. A held record is never overwritten or released twice: a second
-   marker first releases the held record in this way and is then held itself.
-   A ``WINDOW`` of 0 releases the record at once with the flags of the
-   channel's last dump. The measurement period must therefore exceed
-   ``WINDOW`` integrations for records to carry a full evaluation. Records of
-   BPSK-R channels are held in the same way, so that a cycle slip just before
-   the measurement sample is flagged in its own record. Their side-peak flag
-   is always 0, including at an early release.
+   dumps of the channel whose epoch sample is after the measurement sample have
+   been processed. Its code-lock flag is set exactly when code lock was
+   reported after every one of those dumps, and its side-peak flag exactly when
+   any of them set it, whatever the marker's. Its cycle-slip flag is set if the
+   marker's was set or any of them flagged a slip. C/N0 and the other flags are
+   those of the marker. A second marker of the channel, or a session event,
+   releases a held record at once with the side-peak flag set and the code-lock
+   flag of the window dumps seen so far, or, when no window dump has been seen,
+   the code-lock flag of the marker, and the cycle-slip flag of the marker and
+   of the window dumps seen so far. A held record is never overwritten or
+   released twice: a second marker first releases the held record in this way
+   and is then held itself. A ``WINDOW`` of 0 releases the record at once with
+   the flags of the channel's last dump. The measurement period must therefore
+   exceed ``WINDOW`` integrations for records to carry a full evaluation.
+   Records of BPSK-R channels are held in the same way, so that a cycle slip
+   just before the measurement sample is flagged in its own record. Their
+   side-peak flag is always 0, including at an early release.
 
 Recommended monitor settings
    The settings below are the ones the specification recommends for
@@ -953,12 +964,12 @@ monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
      - SAMPLE_COUNT_LO
      - RW
      - 0
-     - Sample counter bits 31:0. A read latches bits 63:32 for the next read of SAMPLE_COUNT_HI. Writable only while INTAKE_EN is 0.
+     - Sample counter bits 31:0. A read latches bits 63:32 for the next read of SAMPLE_COUNT_HI. Write a multiple of 512. A write to either half while INTAKE_EN is 1 returns OKAY and is ignored.
    * - 0x014
      - SAMPLE_COUNT_HI
      - RW
      - 0
-     - Bits 63:32, as latched. Writable only while INTAKE_EN is 0.
+     - Bits 63:32, as latched.
    * - 0x018
      - FILL_BLOCK
      - RO
@@ -1091,7 +1102,7 @@ monitor window at ``0x08000 + 0x20 c``, and its code RAM is at
    * - 0x7C
      - COMMAND / STATUS
      - W / RO
-     - Write [1:0]: 1 COMMIT, 2 START, 3 STOP (acted on only with ``wstrb[0]`` set). Read: [0] RUNNING, [1] COMMIT_BUSY, [7:4] last cause, [11:8] committed generation, [23:16] session.
+     - Write [1:0]: 1 COMMIT, 2 START, 3 STOP (acted on only with ``wstrb[0]`` set). Read: [0] RUNNING, [1] COMMIT_BUSY, [7:4] last cause, [11:8] committed generation, [23:16] session. RUNNING is set when START is accepted and cleared by STOP or an error stop, not at the context load.
 
 .. list-table:: Channel monitor window (offset inside the window)
    :header-rows: 1
@@ -1126,7 +1137,8 @@ parity. Their contents are undefined after reset, so you must write every
 one of them before the first COMMIT and START. Reserved bits read back as
 written. Like every cfg field, ``MON0.SLIP_SHIFT``, ``MON1.SETTLE`` and
 ``REC1.CN0_FLOOR`` have no reset value. A ``SLIP_SHIFT`` of 0 gives the
-single-dump slip rule and a ``CN0_FLOOR`` of 0 turns the floor off.
+single-dump slip rule and a ``CN0_FLOOR`` of 0 turns the floor off. A read of
+any of these words returns OKAY whatever its parity.
 
 A COMMIT is refused with cause CONFIG when any of these holds: BOC is set and
 M is not even from 2 to 12; CODE_LEN is 0 or above 10,230; EPOCH_LEN is 0;
@@ -1148,6 +1160,10 @@ or above SEC_LEN when SEC_LEN is not 0, or not 0 when it is). It is refused
 with cause START_LATE as stated above, and with cause PARITY when a handover
 word has a parity error.
 
+When several causes hold, COMMIT reports the first of BUSY, PARITY and
+CONFIG, and START the first of CONFIG (nothing committed), PARITY, CONFIG
+(handover) and START_LATE.
+
 Code RAM window
    Word ``j`` of channel ``c`` is at ``0x40000 + 0x800 c + 4 j``. Words 0 to
    319 hold the spreading code and words 320 to 383 the secondary code. Other
@@ -1161,8 +1177,9 @@ AXI4-Lite behaviour
    A write response follows the write, and for COMMAND it follows the end of
    the command's copy. When a read and a write are both ready in the same
    cycle, the write is performed first and the read returns the new value.
-   Unmapped addresses return SLVERR, and reads of them return 0. Byte strobes
-   are honoured on every register except COMMAND and the code RAM window.
+   Unmapped addresses return SLVERR, and reads of them return 0. Writes to
+   read-only registers return OKAY and are ignored. Byte strobes are honoured
+   on every register except COMMAND and the code RAM window.
 
 Interrupts
 ----------
@@ -1243,7 +1260,7 @@ Requests that meet
    * - Two NCO updates for one channel before its apply block
      - The mailbox holds one update, and the later one replaces the earlier. The loop processor never sends two, because dumps of one channel are at least two blocks apart.
    * - An overrun and a START armed for the same engine
-     - A START whose start block is the block handed over at the overrun is cancelled, and the channel reports OVERRUN with the START's session. A START for a later block stays armed.
+     - A START whose start block is the block the engine was correlating, and whose slot it had not reached, is cancelled: the channel goes idle with cause OVERRUN and its session increments, as a running channel's does. A START for a later block, the block handed over at the overrun included, stays armed.
    * - An NCO update and its apply block
      - An update always reaches the engine before its apply block is handed over, so it is never late. A bound assertion checks this.
 
