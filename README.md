@@ -153,8 +153,8 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Loop-processor initiation interval | 16 cycles | 16 | `make test` (`lp_burst`, `lp_boc_burst`) |
 | Pull-in, sine-BOC(1,1), 40 dB-Hz, 500 trials | at least 98% | 100.0% (500 of 500) with the recommended monitor settings and with the settings of `lp_pullin` | `make test` (`lp_pullin_recommended`, `lp_pullin`) |
 | Code-error deviation against double precision, eight cases, monitor active | at most 1.1 | 0.995 to 1.001, no recovery started | `make test` (`lp_accuracy`) |
-| S-curve zero crossings over +/-1 chip, kappa up to 0.5 | one | one unfiltered for M = 2, 4, 12 and for CBOC and TMBOC; through 4 MHz one for M = 2, CBOC and TMBOC, five to seven for M = 4 and 12 | `make test` (`pcf_scurve`, `pcf_mboc_cboc`, `pcf_mboc_tmboc`) |
-| Side-peak handover of sine-BOC(1,1) at +/-Ts, recommended settings, 64 handovers a level | no code lock without the flag off the main peak; at least 98% of channels end on the main peak | no unflagged lock off the main peak at any level in either build; on the main peak 64 of 64 at 40 and 45 dB-Hz in both builds, 58 of 64 at 35 dB-Hz, and 6 of 64 at 35 dB-Hz without VE and VL (known issues) | `make test` (`lp_monitor_side*`) |
+| S-curve zero crossings over +/-1 chip, kappa up to 0.5 | one | one unfiltered for every M from 2 to 12 and for CBOC and TMBOC. Through the 4 MHz double-sided filter one for M = 2, CBOC and TMBOC, seven up to kappa 0.15 and five above for M = 4, and seven at kappa 0 and five from 0.05 for M = 6 to 12 (known issues). One for every M with 8 MHz for M = 4 and 20 MHz for M = 6 to 12. Stable crossings are counted on the ideal-code S-curve R_E^2 - R_L^2 of the equation (41) PCF for sine-BOC(M/2,1) at the recommended spacing 2/(5M), kappa 0 to 0.5 in steps of 0.05, on a 1/2,400-chip grid, with lobes below 0.1% of its largest magnitude ignored | `make test` (`pcf_scurve`, `pcf_scurve_wide`, `pcf_mboc_cboc`, `pcf_mboc_tmboc`) |
+| Side-peak handover of sine-BOC(1,1) at +/-Ts, recommended settings, 64 handovers a level | no code lock without the flag off the main peak; at least 98% of channels end on the main peak | no unflagged lock off the main peak at any level in either build, and at 35 dB-Hz, where `lp_monitor_side_35` and `lp_monitor_side_35_novevl` gate it, none in 425 and 221 records taken more than 0.25 chip off; on the main peak 64 of 64 at 40 and 45 dB-Hz in both builds, 58 of 64 at 35 dB-Hz, and 6 of 64 at 35 dB-Hz without VE and VL (`lp_monitor_side_35_target`, `lp_monitor_side_35_novevl_target`, known issues) | `make test` (`lp_monitor_side*`) |
 | Dumps flagged on the main peak, sine-BOC(1,1), 64 channels over 600 dumps, after settling | at most 1% at 35 dB-Hz with no recovery and no channel idled, at most 0.5% at 40 and 45 dB-Hz | 0.435% at 35 dB-Hz with one recovery on a data channel after real slips (known issues); 0% at 40 and 45 dB-Hz; without VE and VL 0.228% at 40 and 0% at 45 dB-Hz, and at 35 dB-Hz lock is withheld below the C/N0 floor (known issues) | `make test` (`lp_monitor_main*`) |
 | False cycle slips from noise, 35 dB-Hz, 1 ms, 64,000 dumps a kind | at most 1 in 10,000 dumps | pilots: 0 (sine-BOC) and 1.6e-5 (BPSK-R); data: 7.8e-5 (sine-BOC) and 1.09e-4 (BPSK-R, known issues) | `make test` (`lp_slip_noise_35`) |
 | Carrier phase step of 0.3 cycle at 40 dB-Hz flagged in the record that covers it | every trial | pilots 64 of 64; data channels 59 of 64 for both BPSK-R and sine-BOC (known issues) | `make test` (`lp_slip_step_40`) |
@@ -163,22 +163,37 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Second-order DLL and third-order PLL at the top level, code error after lock | within 0.05 chip | 0.030 chip at worst, five modulations | `make test` (`top_loop_*`) |
 | Doppler ramp of 50 Hz/s with a slope step, 40 dB-Hz, 4 MHz | lock held, no slip, within 0.05 chip | held for BPSK-R(1) (0.011 chip, phase error -0.007 +/- 0.025 cycle), sine-BOC(1,1) (0.023 chip, 0.006 +/- 0.018 cycle), both time-scaled, BPSK-R(10) at 1 ms (0.027 chip, no slip flagged) and with 2 ms integrations (0.021 chip) | `make test` (`top_dyn_*`) |
 | MBOC tracked as sine-BOC(1,1), code error after lock | within 0.05 chip, no unflagged side peak | 0.023 chip (CBOC), 0.030 chip (TMBOC), no exception | `make test` (`top_mboc_cboc`, `top_mboc_tmboc`) |
-| Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +19.7 ps, +14 ps by the layout estimate | `make synth` |
-| Size, full build | | 565,730 cells (146,781 registers), 46 macros, 179,654 um^2 | `make synth` |
-| Cost of the two build options | | 61,285 cells, 12,588 registers, 8,328 um^2 (4.6%) | `make synth`, `make synth-noopt` |
-| Layout at 384 MHz, per unit | every net routed, no DRC violation, no negative slack at WC and BC | met for the loop processor with the monitor (setup slack 423.9 ps at WC, hold 10.8 ps at BC) and the registers with the measurement unit (setup 49.6 ps, hold 14.6 ps) on the final RTL, and for the engine on RTL unchanged since its layout (figures in `syn/README.rst`) | `make pnr` |
-| Equivalence of netlist and RTL | proved | the loop processor and the registers with the measurement unit proved on the final RTL, synthesized and routed; the eight engines and the sample intake on RTL whose synthesized files have not changed since; the whole flat netlist gave no answer | `make equiv-units`, `make equiv-routed`, `make equiv` |
+| Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +36.4 ps, +2 ps by the layout estimate | `make synth` |
+| Size, full build | | 565,897 cells (146,781 registers), 46 macros, 179,654.5 um^2 | `make synth` |
+| Cost of the two build options | | 61,718 cells, 12,588 registers, 8,355 um^2 (4.7%) | `make synth`, `make synth-noopt` |
+| Layout at 384 MHz, per unit | every net routed, no DRC violation, no negative slack at WC and BC | met for the engine on the final RTL (setup slack 260.2 ps at WC, hold 17.0 ps at BC), and for the loop processor with the monitor (setup 423.9 ps, hold 10.8 ps) and the registers with the measurement unit (setup 49.6 ps, hold 14.6 ps) on RTL of those units unchanged since their layout (figures in `syn/README.rst`) | `make pnr` |
+| Equivalence of netlist and RTL | proved | every unit of the full-size build (eight engines, loop processor, registers with the measurement unit, sample intake) proved on the final RTL as synthesized, and the engine as routed; the loop processor and the registers with the measurement unit proved as routed on RTL of those units unchanged since their layout; the whole flat netlist gave no answer on an earlier RTL and was not run again | `make equiv-units`, `make equiv-routed`, `make equiv` |
 | One-engine netlist in a top-level tracking test | passes | passed, 1,333,671 cycles with no output mismatch against the RTL | `make gate-test` |
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
-| Mutants | 30, at most two waived | 50 rows: 46 killed, 3 proved equivalent, 1 waived (`m055`, known issues); the ten rows drawn from the changed monitor lines and every loop-processor and monitor row were run on the final RTL, the other units' rows on RTL unchanged since their last run | `make mutants` |
-| Tests, both blocks | all pass | 176 passed, 7 known failing (`lp_boc_side_peak`, listed since, passes on the simulator) | `make test` |
-| Seed sweep of the monitor, recovery and lock tests of the loop processor on the final tree (18 tests) | failures fixed or listed | 180 runs: 175 passed, 5 failed, each listed (known issues); the top-level dynamics and C/N0 tests were not swept | `make seeds N=10` (named tests) |
+| Mutants | 30, at most two waived | 50 rows, every one run on the final RTL: 46 killed, 3 proved equivalent, 1 waived (`m055`, known issues) | `make mutants` |
+| Tests, both blocks | all pass | 180 passed and 7 known failing, each with the failure its entry names; `lp_boc_side_peak`, listed for its end-on-peak miss in the coverage build, passed | `make test` |
+| Seed sweep of the monitor, recovery and lock tests of the loop processor on its final RTL (18 tests) | failures fixed or listed | 180 runs: 175 passed, 5 failed, each listed (known issues); the top-level dynamics and C/N0 tests were not swept | `make seeds N=10` (named tests) |
 | Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
 | Line and branch coverage of the RTL, per unit and in total | 90% each | 98.5% of lines and 99.0% of branches in total on the final tree, loop processor 100% and lock monitor 99.4% of lines; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
-| CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants of both blocks) in a clean clone | passes, about half an hour | every step passed in clean clones on 8 loaded cores, but split over three clones and two trees: lint, elab and test in 13 minutes, coverage in 949 s, the proofs and both mutant tables in about 7 minutes; no single complete run of the final tree was made before landing | `.ci/run` |
+| CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants of both blocks) in a clean clone | passes, about half an hour | passed in 36 min 10 s of wall time on 8 cores, with an empty HOME, every step in one run | `.ci/run` |
 
-Synthesis, layout and the netlist checks of the tracking baseband ran on its
-final RTL.
+Both pull-in runs use the same loops, with 1 ms integrations, an early-late
+spacing of 0.2 chip and carrier aiding (`AID.SCALE` of 1/1540). The wide set
+(`COEF_WIDE`) holds a third-order PLL of 15 Hz, no FLL assist (`FLL_K1` and
+`FLL_K2` are 0) and a first-order DLL of 4 Hz, and the tracking set
+(`COEF_TRACK`) the same PLL, no FLL assist and a second-order DLL of 2 Hz.
+These are noise bandwidths, and each DLL gain is scaled by the discriminator
+slope at its set's kappa (0 for the wide set, 77/256 for the tracking set).
+Kappa starts at 0 and rises by 8/256 a dump, up to 77/256, while code lock
+has been clean for the last 10 dumps. `lp_pullin_recommended` uses the
+recommended monitor settings of `doc/interface.rst`. `lp_pullin` differs from them in `SLIP_SHIFT`
+0, `WINDOW` 0, `SETTLE` 8, `ENERGY_THR` 4, `WD_THR` 24, `SLIP_THR` 255 and a
+sweep of 16 offsets 13,108/65,536 chip apart.
+
+Synthesis, the engine's layout and the netlist checks of the tracking baseband
+ran on its final RTL. The loop processor and the registers with the
+measurement unit were laid out on an earlier RTL, in which those units are
+the same as in the final RTL.
 
 ### Acquisition engine
 
@@ -232,12 +247,17 @@ Each line gives the issue and its reason.
 
 ### Tracking baseband
 
-- The S-curve of sine-BOC(2,1) and sine-BOC(6,1) through a 4 MHz double-sided
-  filter has five to seven stable zero crossings over +/-1 chip, against the
-  one the requirements ask for (`pcf_scurve`, known failing). The filter
-  removes most of the main lobes of these signals. The invariant holds with 8
-  and 20 MHz filters (`pcf_scurve_wide`), and the top-level tests for M = 4
-  and 12 use such filters.
+- Through a 4 MHz double-sided filter the S-curve has more than one stable
+  zero crossing over +/-1 chip for every sine-BOC order above M = 2, against
+  the one the requirements ask for (`pcf_scurve`, known failing). At the
+  recommended spacing BOC(2,1) (M = 4) has seven up to kappa 0.15 and five
+  above. BOC(3,1), BOC(4,1), BOC(5,1) and BOC(6,1) (M = 6, 8, 10 and 12) have
+  seven at kappa 0 and five from kappa 0.05 to 0.5. The filter removes most of
+  the main lobes of these signals, and unfiltered every order has one. The
+  invariant holds with 8 MHz for M = 4 and 20 MHz for M = 6 to 12
+  (`pcf_scurve_wide`), and the top-level tests for M = 4 and 12 use such
+  filters. A wider filter does not always help, and `dv/pcf/README.rst` lists
+  the bandwidths that meet it for each order.
 - The lock monitor misses some of its 35 dB-Hz targets after two design
   passes, each listed as known failing with its figure, and the specification's
   recommended settings say so. On the main peak at 35 dB-Hz 0.435% of dumps
@@ -245,12 +265,15 @@ Each line gives the issue and its reason.
   and starts a recovery (`lp_monitor_main_35_target`; the 400-dump run
   `lp_monitor_main_35` without the target passes). A side-peak handover at
   35 dB-Hz ends on the main peak on 58 of 64 channels against 98%
-  (`lp_monitor_side_35`), with no unflagged lock off the peak.
+  (`lp_monitor_side_35_target`). The same run without that target
+  (`lp_monitor_side_35`) passes, with no unflagged lock off the peak.
 - The build without VE and VL has only the energy test, and below its C/N0
   floor of 38 dB-Hz it withholds code lock, so at 35 dB-Hz every dump is
   flagged and recoveries repeat until channels idle (`lp_monitor_main_35_novevl`,
-  `lp_monitor_side_35_novevl`, 6 of 64 on the main peak). That build meets
-  the targets at 40 and 45 dB-Hz.
+  and `lp_monitor_side_35_novevl_target` with 6 of 64 on the main peak). Its
+  side-peak run without the target (`lp_monitor_side_35_novevl`) passes, with
+  no unflagged lock off the peak. That build meets the targets at 40 and
+  45 dB-Hz.
 - The averaged slip test flags every 0.3-cycle step on pilot channels but 59
   of 64 on data channels of both modulations (`lp_slip_step_40`): the static
   phase error of the Costas loops leaves the average of some steps just under
@@ -268,16 +291,31 @@ Each line gives the issue and its reason.
   because the averaged VE/VL ratio on the main peak, ((M-1)/M)^2, comes too
   close to that of a side peak at 1 ms. The top-level tests of BOC(6,1) and
   BOC(10,5) use thresholds of 20 and 24.
-- The seed sweep of the loop-processor monitor tests on the final tree failed
-  at five derived seeds, with no output mismatch against the model:
-  `lp_boc_side_peak` at 42002 and 42003 (one channel of 30 does not end
-  locked on the main peak, and two in the coverage run at its listed seed,
-  whose random stream differs, so the test is listed as known failing), `lp_monitor_main_novevl` at 1007 (one recovery
-  started on the main peak at 40 dB-Hz), and `lp_lock_time` at 51009 and
+- The seed sweep of the loop-processor monitor tests on the loop processor's
+  final RTL failed at five derived seeds, with no output mismatch against the
+  model: `lp_boc_side_peak` at 42002 and 42003 (one M = 6 channel of 24 does
+  not end locked on the main peak, see below), `lp_monitor_main_novevl` at
+  1007 (one recovery started on the main peak at 40 dB-Hz), and `lp_lock_time` at 51009 and
   51010 (one record that the model expects has not left by the end of the
   run; the cause, a late release at the end of the run or a lost record, was
   not found). The top-level dynamics and C/N0 tests were not swept after the
   monitor change.
+- `lp_boc_side_peak` hands 24 channels of M = 2, 4 and 6 over on side peaks
+  at 50 dB-Hz, and every channel must end locked within half the PCF
+  half-width of the main peak (0.034 chip for M = 6). Each miss seen was on
+  an M = 6 channel, which relies on the watchdog alone. On the simulator the
+  test passes at its listed seed, and 9 of 100 derived seeds leave one
+  channel off that window or relocking after a late recovery
+  (`make seeds N=100 TEST_ARGS=lp_boc_side_peak`), so 2,415 of the 2,424
+  channels of these 101 runs ended locked on the main peak (99.6%). In the
+  coverage build at the listed seed two channels end locked 0.044 and
+  0.046 chip off. The test is listed as known failing for this miss alone,
+  and any other failure of it fails the run.
+- Both pull-in runs give the wide coefficient set a third-order PLL
+  (`PLL_K3` not 0) and no FLL assist, where the specification's Filters
+  section advises a wide set with a second-order PLL and first-order FLL
+  assist. The pull-in figure has not been measured with a wide set that
+  follows that advice.
 - `lp_slip_rates` does not check that every channel keeps running, so a
   channel that idles in the run lowers the count of dumps without an error.
 - `top_loop_bpsk10` passes at seeds 62001 to 62009 with a worst code error of
@@ -306,10 +344,11 @@ Each line gives the issue and its reason.
   difference at the ports for `m032`, and eqy did not finish either
   (`tools/README.rst`). The `m040` miter assumes that the eleven units it cuts
   to black boxes answer alike in both copies.
-- The coverage run leaves out 22 tests (`dv/cov/runs.txt`). Eight were measured
-  as adding no point, and 14 long statistical runs (`top_dyn_*`, `top_cn0_*`,
+- The coverage run leaves out 24 tests (`dv/cov/runs.txt`). Eight were measured
+  as adding no point, 14 long statistical runs (`top_dyn_*`, `top_cn0_*`,
   `top_no_signal_filtered`, `lp_accuracy`, `lp_slip_noise_35`) were left out
-  for time without being measured.
+  for time without being measured, and the two 35 dB-Hz side-peak target runs
+  repeat the stimulus of their gating runs.
 - 31 cover bins are listed holes (`dv/cov/holes.txt`): no full integration of
   1 ms or longer for any modulation but BPSK-R at 1 ms, no second integration
   over 20 ms in any test, and no START refused for parity.
@@ -318,11 +357,15 @@ Each line gives the issue and its reason.
 - The loop-processor coverage bench builds at -O0, because one of its files did
   not compile at -O1 within six CPU minutes, so its tests run several times
   slower there than on the simulator.
-- Margins are thin on one path: the monitor's threshold product meets the
-  clock by 19.7 ps in the full build and 3.4 ps in the one-engine build, and
-  the loop processor synthesized alone for its layout misses it by 16.0 ps
-  before placement repair closes it (setup slack 423.9 ps after routing). The
-  build without both options meets the layout estimate by 12 ps.
+- Margins are thin on a few paths. The full build meets the layout estimate
+  by 2 ps, on a path from the scheduler's block tag, which the flat netlist
+  keeps once for all eight engines, to the block comparison of a mailbox.
+  With an ideal clock the monitor's energy sum meets the clock by 36.4 ps in
+  the full build, and the adder of the energy test's good edge by 15.0 ps in
+  the build without both options, which meets the layout estimate by 14 ps.
+  The loop processor synthesized alone for its layout misses the clock by
+  16.0 ps before placement repair closes it (setup slack 423.9 ps after
+  routing).
 - The full flat netlist was not proved equal to its RTL. Two runs ended
   without an answer (2,341 and 3,095 s), so the full-size build is proved unit
   by unit.
@@ -335,6 +378,14 @@ Each line gives the issue and its reason.
   handover tests keep only short codes whose lag-one autocorrelation is at
   least -0.14 of the length, because a deeper sidelobe is a real correlation
   peak that the monitor rules call a lock.
+- A COMMIT of a channel that is under way when a failed recovery idles the
+  channel passes its check as a COMMIT of an idle channel, so new code, epoch
+  or secondary lengths are accepted, and the stop that the recovery sends
+  reaches the engine about two cycles after the new configuration. A context
+  load of that slot inside those cycles would run the ended session for one
+  more slot with the new lengths, which could read code words past CODE_LEN
+  and raise a PARITY interrupt that no session filters. This was found by
+  reading the RTL and has not been simulated or mended.
 - The channel-state RAM cannot be corrupted from the ports, so its parity
   error is tested only at engine level by a fault-injection test
   (`eng_ctx_parity`). The top-level parity test covers the code RAM.
