@@ -125,8 +125,8 @@ Capture
    count is reported in ``CAP_START``. The capture stores the next ``CAP_LEN``
    outputs, then ends, sets the snapshot valid with length ``CAP_LEN`` and
    raises CAPTURE_DONE. A capture uses the ``RATE``, ``SHIFT``, ``CAP_LEN``,
-   TIMED and ``CAP_AT`` of its CAPTURE command, and writes during it take
-   effect when it ends.
+   TIMED and ``CAP_AT`` that stand at its CAPTURE command, and writes to these
+   during the capture take effect when it ends.
 
    The snapshot becomes invalid when a capture starts (at the command) and stays
    invalid until that capture ends. Output ``s`` of the capture (``s`` from 0)
@@ -609,7 +609,7 @@ AXI4-Lite behaviour
    When a read and a write are both ready in the same cycle, the write is
    performed first and the read returns the new value. Byte strobes are
    honoured on every register except CMD and the code window. Writes to
-   read-only registers are ignored with OKAY.
+   read-only registers return OKAY and are ignored.
 
 Interrupts
 ----------

@@ -119,11 +119,11 @@ Handover
    the first sample of that block: code chip and fraction, code rate, carrier
    phase and rate, the chip inside the epoch, the epoch count inside the
    integration and the secondary-code index. START copies the handover words,
-   and later writes to them do not change it. The channel then uses the latest
-   committed configuration. START is refused with cause START_LATE when the start
-   block is the block being filled or before it. The start
-   block is judged against the block being filled about 16 cycles after the
-   START write is performed. START on a running channel restarts it. The old
+   so later writes to them do not change the armed START. The channel then uses
+   the latest committed configuration. START is refused with cause START_LATE
+   when the start block is the block being filled or before it. The start block
+   is judged against the block being filled about 16 cycles after the START
+   write is performed. START on a running channel restarts it. The old
    session keeps running until the start block, and none of its records are
    used.
 
@@ -284,7 +284,8 @@ When block ``b`` is handed over, each engine runs one slot for each running
 channel in slot order, skipping idle channels. A slot loads the channel's
 context, correlates the 512 samples of block ``b`` one a cycle and writes the
 context back. A slot takes at most 528 cycles, so eight slots take at most
-4,224 of the block's 5,120 cycles.
+4,224 cycles, within the 4,608 cycles that the pacing rule leaves between
+block handovers.
 
 At the context load, the engine takes from the channel's mailboxes, in this
 order: a START whose start block is ``b`` (the context is then initialized
@@ -623,7 +624,8 @@ Cycle slips
    clears carrier lock far more often than the slip target allows.
 
 Recovery
-   Recovery starts on the ``REC1.WAIT``-th tracking dump without clean lock,
+   A tracking dump is one taken while no recovery is under way. Recovery starts
+   on the ``REC1.WAIT``-th tracking dump without clean lock,
    counting the session's first dump, or the first tracking dump after a
    return, as one. A ``WAIT`` of 0 acts as 1, and a dump with clean lock stops
    this count until the next return. Recovery also starts on a tracking dump
@@ -1138,7 +1140,7 @@ one of them before the first COMMIT and START. Reserved bits read back as
 written. Like every cfg field, ``MON0.SLIP_SHIFT``, ``MON1.SETTLE`` and
 ``REC1.CN0_FLOOR`` have no reset value. A ``SLIP_SHIFT`` of 0 gives the
 single-dump slip rule and a ``CN0_FLOOR`` of 0 turns the floor off. A read of
-any of these words returns OKAY whatever its parity.
+a cfg or handover word returns OKAY whatever its parity.
 
 A COMMIT is refused with cause CONFIG when any of these holds: BOC is set and
 M is not even from 2 to 12; CODE_LEN is 0 or above 10,230; EPOCH_LEN is 0;
@@ -1202,7 +1204,7 @@ Errors
      - Other channels continue unchanged.
      - STATUS cause PARITY, CHAN_EVENT, IRQ PARITY.
    * - OVERRUN (next block complete while an engine is busy)
-     - Every running channel of that engine goes idle. The engine emits no record after it sees the overrun. Records already queued carry the old session and are dropped by the loop processor.
+     - Every running channel of that engine goes idle. A START armed for a later block stays armed (see Requests that meet). The engine emits no record after it sees the overrun. Records already queued carry the old session and are dropped by the loop processor.
      - The engine continues with the new block.
      - STATUS cause OVERRUN, CHAN_EVENT, IRQ OVERRUN.
    * - START_LATE, CONFIG, BUSY, PARITY on a command
@@ -1260,7 +1262,7 @@ Requests that meet
    * - Two NCO updates for one channel before its apply block
      - The mailbox holds one update, and the later one replaces the earlier. The loop processor never sends two, because dumps of one channel are at least two blocks apart.
    * - An overrun and a START armed for the same engine
-     - A START whose start block is the block the engine was correlating, and whose slot it had not reached, is cancelled: the channel goes idle with cause OVERRUN and its session increments, as a running channel's does. A START for a later block, the block handed over at the overrun included, stays armed.
+     - A START whose start block is the block the engine was correlating, and whose slot it had not reached, is cancelled: the channel goes idle with cause OVERRUN and its session increments, as a running channel's does. A START for a later block, the block handed over at the overrun included, stays armed. When such a START restarts a running channel, its old session stops at the overrun without a change to the channel's STATUS or CHAN_EVENT bit, and IRQ OVERRUN is raised as for any overrun.
    * - An NCO update and its apply block
      - An update always reaches the engine before its apply block is handed over, so it is never late. A bound assertion checks this.
 

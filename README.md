@@ -151,9 +151,9 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Input samples against correlated samples per channel | equal | equal in every record | `make test` (`top_throughput`) |
 | Dump to NCO update taking effect, every channel dumping in one block | at most two blocks | two blocks, each update at least 6,006 cycles before its apply block | `make test` (`top_update_latency`) |
 | Loop-processor initiation interval | 16 cycles | 16 | `make test` (`lp_burst`, `lp_boc_burst`) |
-| Pull-in, sine-BOC(1,1), 40 dB-Hz, 500 trials | at least 98% | 100.0% (500 of 500) with the recommended monitor settings and with the settings of `lp_pullin` | `make test` (`lp_pullin_recommended`, `lp_pullin`) |
+| Pull-in, sine-BOC(1,1), 40 dB-Hz, 500 trials | at least 98% | 100.0% (500 of 500) with the recommended monitor settings and with the settings of `lp_pullin` (loop settings below the table) | `make test` (`lp_pullin_recommended`, `lp_pullin`) |
 | Code-error deviation against double precision, eight cases, monitor active | at most 1.1 | 0.995 to 1.001, no recovery started | `make test` (`lp_accuracy`) |
-| S-curve zero crossings over +/-1 chip, kappa up to 0.5 | one | one unfiltered for every M from 2 to 12 and for CBOC and TMBOC. Through the 4 MHz double-sided filter one for M = 2, CBOC and TMBOC, seven up to kappa 0.15 and five above for M = 4, and seven at kappa 0 and five from 0.05 for M = 6 to 12 (known issues). One for every M with 8 MHz for M = 4 and 20 MHz for M = 6 to 12. Stable crossings are counted on the ideal-code S-curve R_E^2 - R_L^2 of the equation (41) PCF for sine-BOC(M/2,1) at the recommended spacing 2/(5M), kappa 0 to 0.5 in steps of 0.05, on a 1/2,400-chip grid, with lobes below 0.1% of its largest magnitude ignored | `make test` (`pcf_scurve`, `pcf_scurve_wide`, `pcf_mboc_cboc`, `pcf_mboc_tmboc`) |
+| S-curve zero crossings over +/-1 chip, kappa up to 0.5 | one | one unfiltered for every M from 2 to 12 and for CBOC and TMBOC. Through the 4 MHz double-sided filter one for M = 2, CBOC and TMBOC, seven up to kappa 0.15 and five above for M = 4, and seven at kappa 0 and five from 0.05 for M = 6 to 12 (known issues). One for every M with 8 MHz for M = 4 and 20 MHz for M = 6 to 12. Stable crossings are counted on the ideal-code S-curve R_E^2 - R_L^2 of the PCF of equation (41) for sine-BOC(M/2,1) at the recommended early-late spacing of 2/(5M) chip, kappa 0 to 0.5 in steps of 0.05, on a 1/2,400-chip grid, with lobes below 0.1% of its largest magnitude ignored | `make test` (`pcf_scurve`, `pcf_scurve_wide`, `pcf_mboc_cboc`, `pcf_mboc_tmboc`) |
 | Side-peak handover of sine-BOC(1,1) at +/-Ts, recommended settings, 64 handovers a level | no code lock without the flag off the main peak; at least 98% of channels end on the main peak | no unflagged lock off the main peak at any level in either build, and at 35 dB-Hz, where `lp_monitor_side_35` and `lp_monitor_side_35_novevl` gate it, none in 425 and 221 records taken more than 0.25 chip off; on the main peak 64 of 64 at 40 and 45 dB-Hz in both builds, 58 of 64 at 35 dB-Hz, and 6 of 64 at 35 dB-Hz without VE and VL (`lp_monitor_side_35_target`, `lp_monitor_side_35_novevl_target`, known issues) | `make test` (`lp_monitor_side*`) |
 | Dumps flagged on the main peak, sine-BOC(1,1), 64 channels over 600 dumps, after settling | at most 1% at 35 dB-Hz with no recovery and no channel idled, at most 0.5% at 40 and 45 dB-Hz | 0.435% at 35 dB-Hz with one recovery on a data channel after real slips (known issues); 0% at 40 and 45 dB-Hz; without VE and VL 0.228% at 40 and 0% at 45 dB-Hz, and at 35 dB-Hz lock is withheld below the C/N0 floor (known issues) | `make test` (`lp_monitor_main*`) |
 | False cycle slips from noise, 35 dB-Hz, 1 ms, 64,000 dumps a kind | at most 1 in 10,000 dumps | pilots: 0 (sine-BOC) and 1.6e-5 (BPSK-R); data: 7.8e-5 (sine-BOC) and 1.09e-4 (BPSK-R, known issues) | `make test` (`lp_slip_noise_35`) |
@@ -186,9 +186,9 @@ These are noise bandwidths, and each DLL gain is scaled by the discriminator
 slope at its set's kappa (0 for the wide set, 77/256 for the tracking set).
 Kappa starts at 0 and rises by 8/256 a dump, up to 77/256, while code lock
 has been clean for the last 10 dumps. `lp_pullin_recommended` uses the
-recommended monitor settings of `doc/interface.rst`. `lp_pullin` differs from them in `SLIP_SHIFT`
-0, `WINDOW` 0, `SETTLE` 8, `ENERGY_THR` 4, `WD_THR` 24, `SLIP_THR` 255 and a
-sweep of 16 offsets 13,108/65,536 chip apart.
+recommended monitor settings of `doc/interface.rst`. `lp_pullin` differs from
+them in `SLIP_SHIFT` 0, `WINDOW` 0, `SETTLE` 8, `ENERGY_THR` 4, `WD_THR` 24,
+`SLIP_THR` 255 and a sweep of 16 offsets 13,108/65,536 chip apart.
 
 Synthesis, the engine's layout and the netlist checks of the tracking baseband
 ran on its final RTL. The loop processor and the registers with the
