@@ -17,8 +17,8 @@ dv/tests/known_failing.list, one test a line:
 PATTERN is one Python regular expression without whitespace (write a space
 as \s and # as \x23). A listed test that fails counts as KNOWN-FAIL, and
 does not fail the run, only when it ran to its end (within the timeout, with
-exit code 0 or 1 and not stopped by a signal) and its log has at least one
-failure line, each of which PATTERN finds with re.search. Any other failure
+exit code 0 for a simulator test, or 0 or 1 for a Python test) and its log
+has at least one failure line, each of which PATTERN finds with re.search. Any other failure
 of a listed test is a FAIL, printed with the reason. A listed test that
 passes is reported as PASS, with a note to take it off the list.
 Exit status: 0 if every test passed or failed as listed, 1 if not or if a
@@ -53,7 +53,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BAD_WORDS = ("TEST FAILED", "Error", "ERROR", "FATAL")
-NORMAL_EXITS = (0, 1)
+# A simulator test that misses only a target ends normally; a Python test exits 1
+SIM_EXITS = (0,)
+SCRIPT_EXITS = (0, 1)
 RANDOM_CALLS = re.compile(r"\$urandom|\$random|\brandomize\s*\(|\$dist_")
 PYTHON_RANDOM = re.compile(r"default_rng|np\.random\.|\brandom\.seed")
 SEED_STRIDE = 1000
@@ -93,14 +95,15 @@ def failure_lines(lines):
     return [line for line in lines if any(word in line for word in BAD_WORDS)]
 
 
-def unknown_failure(lines, code, timed_out, pattern):
+def unknown_failure(lines, code, timed_out, pattern, normal_exits=SIM_EXITS):
     """Why a failed run of a listed test is not the failure its entry names, or None if it is.
 
-    code is the exit code (negative for a signal), timed_out whether the runner stopped it.
+    code is the exit code (negative for a signal), timed_out whether the runner stopped it,
+    normal_exits the codes of a run that reached its end (SCRIPT_EXITS for a Python test).
     """
     if timed_out:
         return "timed out"
-    if code not in NORMAL_EXITS:
+    if code not in normal_exits:
         return f"did not run to its end (exit {code})"
     failing = failure_lines(lines)
     if not failing:
@@ -242,7 +245,8 @@ def run_one(name, args, sim, timeout, logdir, logname=None, pattern=None):
             reasons.append(f"'{word}' in log")
     unknown = None
     if reasons and pattern is not None:
-        unknown = unknown_failure(lines, rc, timed_out, pattern)
+        exits = SCRIPT_EXITS if args[0].endswith(".py") else SIM_EXITS
+        unknown = unknown_failure(lines, rc, timed_out, pattern, exits)
         reasons.append("the listed failure" if unknown is None else f"not the listed failure: {unknown}")
     with open(log, "a") as out:
         out.write(f"# runner: {'PASS' if not reasons else 'FAIL: ' + '; '.join(reasons)}"

@@ -360,23 +360,31 @@
       if (k % 60 == 59) progress($sformatf("side peak round %0d: %s", k + 1, boc_counts()));
     end
 
-    // Every channel ends on the main peak, locked
+    // Every channel ends on the main peak, locked. Reported lock implies no side-peak flag, so a
+    // lock past the main peak's half-width at kappa 0 is an unflagged side-peak lock.
     off_peak = 0;
     foreach (active[i]) begin
       int c;
       real err;
+      real window;
       c = active[i];
       err = boc_links[c].tau;
+      window = pcf_half_width(plans[i].m, 0.3) / 2.0;
       $display("  channel %2d M %0d start %6.3f chip, end %8.4f chip, kappa %3d, lock %0b, recovery %0b",
                c, plans[i].m, (i % 4 < 2 ? 1.0 : -1.0) / real'(plans[i].m), err,
                env.model.kappa(c), env.model.code_lock(c), env.model.in_recovery(c));
-      if (abs_real(err) > pcf_half_width(plans[i].m, 0.3) / 2.0 || !env.model.code_lock(c))
-        off_peak++;
+      if (env.model.code_lock(c) && abs_real(err) > pcf_half_width(plans[i].m, 0.0))
+        env.error($sformatf("side peak: channel %0d (M = %0d) ends with code lock reported %.4f chip off the main peak",
+                            c, plans[i].m, err));
+      else if (!env.model.code_lock(c))
+        env.miss($sformatf("side peak: channel %0d (M = %0d) ended unlocked", c, plans[i].m));
+      else if (abs_real(err) > window)
+        env.miss($sformatf("side peak: channel %0d (M = %0d) ended locked %.4f chip off, %.4f allowed", c,
+                           plans[i].m, err, window));
+      if (!env.model.code_lock(c) || abs_real(err) > window) off_peak++;
     end
     $display("side peak: %s; %s", boc_counts(), boc_trigger_counts());
-    if (off_peak != 0)
-      env.miss($sformatf("side peak: %0d of %0d channels did not end locked on the main peak", off_peak,
-                         active.size()));
+    $display("side peak: %0d of %0d channels did not end locked on the main peak", off_peak, active.size());
     if (env.model.triggers[TRIGGER_ENERGY] == 0) env.error("side peak: the energy test never tripped");
     if (VEVL_ENABLE != 0 && env.model.triggers[TRIGGER_WATCHDOG] == 0)
       env.error("side peak: the watchdog never tripped");
