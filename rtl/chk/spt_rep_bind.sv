@@ -36,5 +36,10 @@ bind spt_rep spt_rep_chk #(
     .code_len_old   (cfg_old_q.code_len),
     .code_len_new   (pend_cfg_q.code_len),
     .sec_len_old    (cfg_old_q.sec_len),
-    .sec_len_new    (pend_cfg_q.sec_len)
+    .sec_len_new    (pend_cfg_q.sec_len),
+    .load_slot      (slot.channel[spt_pkg::SLOT_W-1:0]),
+    .load_count     (slot.ctx.corr_count),
+    .epoch_wrap     (epoch_wrap),
+    .epoch_count    (nco_q.epoch_count),
+    .integ_epochs   (integ_now)
 );

@@ -6,46 +6,57 @@ module spt_rep_chk
     parameter int unsigned LOOKAHEAD   = 8,
     parameter int unsigned LOOKAHEAD_W = 4
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   load,
-    input logic                   kill,
-    input logic                   primed,
-    input logic                   done,
-    input logic                   smp_valid,
-    input logic                   smp_ready,
-    input logic [   OFFSET_W-1:0] smp_offset,
-    input logic                   code_rd,
-    input logic                   code_rd_valid,
-    input logic                   idle,
-    input logic                   running,
-    input logic [LOOKAHEAD_W-1:0] la_count,
-    input logic                   switch_now,
-    input logic                   code_carry,
-    input logic                   sum_carry,
-    input logic                   phase_carry,
-    input logic                   phase_sum_carry,
-    input logic                   rate_negative,
-    input logic                   cycle_up,
-    input logic                   cycle_down,
-    input logic [           15:0] cycles_low,
-    input logic                   low_max,
-    input logic                   low_min,
-    input logic                   step,
-    input logic                   step_carry,
-    input logic [           31:0] step_frac,
-    input logic [           31:0] code_frac,
-    input logic [CODE_CHIP_W-1:0] code_len_old,
-    input logic [CODE_CHIP_W-1:0] code_len_new,
-    input logic [  SEC_LEN_W-1:0] sec_len_old,
-    input logic [  SEC_LEN_W-1:0] sec_len_new
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    load,
+    input logic                    kill,
+    input logic                    primed,
+    input logic                    done,
+    input logic                    smp_valid,
+    input logic                    smp_ready,
+    input logic [    OFFSET_W-1:0] smp_offset,
+    input logic                    code_rd,
+    input logic                    code_rd_valid,
+    input logic                    idle,
+    input logic                    running,
+    input logic [ LOOKAHEAD_W-1:0] la_count,
+    input logic                    switch_now,
+    input logic                    code_carry,
+    input logic                    sum_carry,
+    input logic                    phase_carry,
+    input logic                    phase_sum_carry,
+    input logic                    rate_negative,
+    input logic                    cycle_up,
+    input logic                    cycle_down,
+    input logic [            15:0] cycles_low,
+    input logic                    low_max,
+    input logic                    low_min,
+    input logic                    step,
+    input logic                    step_carry,
+    input logic [            31:0] step_frac,
+    input logic [            31:0] code_frac,
+    input logic [ CODE_CHIP_W-1:0] code_len_old,
+    input logic [ CODE_CHIP_W-1:0] code_len_new,
+    input logic [   SEC_LEN_W-1:0] sec_len_old,
+    input logic [   SEC_LEN_W-1:0] sec_len_new,
+    input logic [      SLOT_W-1:0] load_slot,
+    input logic [CORR_COUNT_W-1:0] load_count,
+    input logic                    epoch_wrap,
+    input logic [             7:0] epoch_count,
+    input logic [             7:0] integ_epochs
 );
 
   localparam int unsigned WINDOW_NEXT = 4;
   localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(BLOCK_SAMPLES - 1);
 
-  logic                fire;
-  logic [OFFSET_W-1:0] next_offset;
+  logic                           fire;
+  logic [           OFFSET_W-1:0] next_offset;
+
+  // epoch boundaries passed since the handover
+  logic [CHANNELS_PER_ENGINE-1:0] slot_passed;
+  logic [             SLOT_W-1:0] slot_q;
+  logic                           passed_q;
+  logic                           passed_before;
 
   assign fire = smp_valid && smp_ready;
 
@@ -53,6 +64,26 @@ module spt_rep_chk
   always_ff @(posedge clk) begin
     if (!rst_n || load) next_offset <= '0;
     else if (fire) next_offset <= next_offset + 1'b1;
+  end
+
+  // Follow, slot by slot, whether the session has passed an epoch boundary. A START loads a
+  // context whose correlated-sample count is 0, and a killed slot is never written back.
+  assign passed_before = (done && (slot_q == load_slot)) ? passed_q : slot_passed[load_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_passed <= '0;
+      slot_q      <= '0;
+      passed_q    <= 1'b0;
+    end else begin
+      if (done) slot_passed[slot_q] <= passed_q;
+      if (load) begin
+        slot_q   <= load_slot;
+        passed_q <= (load_count != '0) && passed_before;
+      end else if (fire && code_carry && epoch_wrap) begin
+        passed_q <= 1'b1;
+      end
+    end
   end
 
   // check the slot protocol
@@ -112,5 +143,9 @@ module spt_rep_chk
   a_switch_lengths :
   assert property (@(posedge clk) disable iff (!rst_n)
     switch_now |-> (code_len_new == code_len_old) && (sec_len_new == sec_len_old));
+
+  // check that ecount stays below the integration length from the first epoch boundary on
+  a_count_below_integ :
+  assert property (@(posedge clk) disable iff (!rst_n) passed_q |-> epoch_count < integ_epochs);
 
 endmodule
