@@ -208,6 +208,17 @@ module tb_eng_model_selftest;
         check($sformatf("ecount 2 of %0d wraps", integ), ch.ecount, 0);
         check($sformatf("ecount 2 of %0d sets boundary", integ), ch.boundary, 1);
       end
+
+      // Epoch count below integ_epochs steps on without a boundary
+      ch.cfg = make_cfg(0, 0, 4, 2, 3, 3, 64'h4000_0000);
+      ch.chip = 3;
+      ch.frac = 64'hC000_0000;
+      ch.echip = 1;
+      ch.ecount = 1;
+      ch.boundary = 0;
+      ch.advance();
+      check("ecount 1 of 3 steps", ch.ecount, 2);
+      check("ecount 1 of 3 sets no boundary", ch.boundary, 0);
     end
 
     // Code steps of -2 to +2 chips
