@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan of Sampit-BB was reviewed before design work by reviewers who had
-only the requirements and the plan. They worked concrete cases through it and
-reported only faults they could show with a failing case. A second reading of
+The plan of Sampit-BB was reviewed before any design work, against the
+requirements and the plan alone, by working concrete cases through it, and a
+fault was reported only where a failing case could show it. A second reading of
 the plan and the requirements added the cases marked R, and a reading of the
 design and of the top-level runs added R-5 to R-10. The table keeps every
 case, the fix that went into the plan or the specification, and the test or
@@ -135,10 +135,10 @@ Monitor decisions over several dumps
 
 The monitor's change to decisions over several dumps (averaged side-peak and
 energy tests with hysteresis, an averaged slip test, settling after a
-session's start and a sweep's return) was reviewed before its RTL by a
-reviewer who had only the changed sections of the specification. Rows M-1 to
-M-12 are that review's faults, and M-13 was found by the top-level tests of
-the first design pass.
+session's start and a sweep's return) was reviewed before its RTL, against
+the changed sections of the specification alone. Rows M-1 to M-12 are the
+faults of that review, and M-13 was found by the top-level tests of the first
+design pass.
 
 .. list-table::
    :header-rows: 1
@@ -153,7 +153,7 @@ the first design pass.
      - Build without VE and VL at 35 dB-Hz: with the energy test alone, 516 of 640 main-peak channels tripped in 600 dumps, and 5 of 1,280 side-peak handovers reported code lock without the flag before the trip.
      - high
      - A C/N0 floor (``REC1.CN0_FLOOR``, recommended 38 dB-Hz in that build) withholds lock and sets the flag below it. That build does not meet the 35 dB-Hz targets, and the specification says so.
-     - ``lp_monitor_side_35_novevl`` and ``lp_monitor_main_35_novevl`` (known failing, no unflagged lock), ``lp_monitor_side_novevl``, ``top_boc_side_peak_novevl``.
+     - ``lp_monitor_side_35_novevl`` (no unflagged lock, passes), ``lp_monitor_main_35_novevl`` and ``lp_monitor_side_35_novevl_target`` (known failing on the 35 dB-Hz targets), ``lp_monitor_side_novevl``, ``top_boc_side_peak_novevl``.
    * - M-2
      - Build without VE and VL, slip of Ts in mid-track: flag latency up to 51 dumps at 40 dB-Hz against a release window of 24, so a record just after the step left with lock and no flag.
      - high
@@ -219,8 +219,8 @@ Acquisition engine
 ------------------
 
 The plan of the acquisition engine was reviewed in the same way before design
-work, by a reviewer who had only the requirements and the plan. Each row gives
-the fix that went into the plan or the specification.
+work, against the requirements and the plan alone. Each row gives the fix that
+went into the plan or the specification.
 
 .. list-table::
    :header-rows: 1

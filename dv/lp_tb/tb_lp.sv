@@ -85,7 +85,7 @@ module tb_lp #(
 
     env.cycle++;
 
-    // Check our own side of the handshake: a waiting record stays put
+    // Check that the testbench keeps a waiting record unchanged
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (held_valid[e] && (dump_valid[e] !== 1'b1 || dump_data[e] !== held_data[e]))
         env.error($sformatf("testbench dropped or changed the waiting record of engine %0d", e));
