@@ -17,6 +17,14 @@ GATE_CELLS     = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_, AO_RVT_TT_201020.v I
 GATE_THREADS  ?= 2
 GATE_SIM = $(PYTHON) tools/gate_sim $(foreach c,$(GATE_CELLS),--cell $(c)) --threads $(GATE_THREADS)
 
+# Proof of the full build: synthesis again with stages, then the proof of
+# its netlist against the RTL.
+define EQUIV_FULL
+$(SYNTH) --out $(SYN_DIR)/full --stages $(SYN_DIR)/full/stages
+$(EQUIV) -f $(RTL_F) --top $(TOP) --netlist $(SYN_DIR)/full/$(TOP).v --stages $(SYN_DIR)/full/stages \
+  --work $(EQUIV_DIR)/full
+endef
+
 # Proof of one routed unit ($* in engine, lp, regmeas). ROUTED_UNIT=FOLDER
 # names a copy that holds routed.v, synth.v, files.f and, where the RTL has
 # moved on since, src/ with the RTL that was laid out; without it the results
