@@ -105,9 +105,7 @@ EQUIV_DIR       := $(BUILD)/equiv
 synth-noopt: check-files
 	$(SYNTH) --out $(SYN_DIR)/noopt $(PARAMS_noopt)
 equiv: check-files
-	$(SYNTH) --out $(SYN_DIR)/full --stages $(SYN_DIR)/full/stages
-	$(EQUIV) -f $(RTL_F) --top $(TOP) --netlist $(SYN_DIR)/full/$(TOP).v --stages $(SYN_DIR)/full/stages \
-	  --work $(EQUIV_DIR)/full
+	$(EQUIV_FULL)
 equiv-units: $(addprefix equiv-unit-,$(EQUIV_UNIT_LIST))
 equiv-routed: $(addprefix equiv-routed-,$(EQUIV_UNITS))
 equiv-routed-%: check-files
