@@ -861,10 +861,10 @@ Recommended monitor settings
      10,000. A ``SLIP_THR`` of 28 flags 63 and 61 of 64 steps but about 2
      dumps in 10,000 in noise, and no threshold of this average meets both.
    * At 35 dB-Hz a data channel can lose code lock by presence after real
-     cycle slips and start a recovery on the main peak (1 of 64 channels in
-     600 dumps).
-   * At 35 dB-Hz in the default build, 58 of 64 channels handed over on a side
-     peak end on the main peak, against 98%. Four of the others go idle
+     cycle slips and start a recovery on the main peak (2 of 64 channels,
+     with three recoveries, in 600 dumps).
+   * At 35 dB-Hz in the default build, 51 of 64 channels handed over on a side
+     peak end on the main peak, against 98%. Seven of the others go idle
      after repeated recoveries, most of them started by the watchdog or by a
      loss of presence.
    * At 35 dB-Hz the build without VE and VL reports no code lock (see

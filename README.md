@@ -142,6 +142,10 @@ for both blocks. Coverage and the proofs cover the tracking baseband only.
 
 Each figure was measured by the make target named in its row, on the default
 build unless the test sets other parameters. Tests run with their listed seeds.
+The figures of `make test` were measured on the CI machine (8 cores, AMD
+EPYC). Another build machine with the same simulator version drew other noise
+in the statistical runs, so their figures can differ by a few counts from one
+machine to another (known issues).
 
 ### Tracking baseband
 
@@ -152,17 +156,17 @@ build unless the test sets other parameters. Tests run with their listed seeds.
 | Dump to NCO update taking effect, every channel dumping in one block | at most two blocks | two blocks, each update at least 6,006 cycles before its apply block | `make test` (`top_update_latency`) |
 | Loop-processor initiation interval | 16 cycles | 16 | `make test` (`lp_burst`, `lp_boc_burst`) |
 | Pull-in, sine-BOC(1,1), 40 dB-Hz, 500 trials | at least 98% | 100.0% (500 of 500) with the recommended monitor settings and with the settings of `lp_pullin` (loop settings below the table) | `make test` (`lp_pullin_recommended`, `lp_pullin`) |
-| Code-error deviation against double precision, eight cases, monitor active | at most 1.1 | 0.995 to 1.001, no recovery started | `make test` (`lp_accuracy`) |
+| Code-error deviation against double precision, eight cases, monitor active | at most 1.1 | 0.997 to 1.004, no recovery started | `make test` (`lp_accuracy`) |
 | S-curve zero crossings over +/-1 chip, kappa up to 0.5 | one | one unfiltered for every M from 2 to 12 and for CBOC and TMBOC. Through the 4 MHz double-sided filter one for M = 2, CBOC and TMBOC, seven up to kappa 0.15 and five above for M = 4, and seven at kappa 0 and five from 0.05 for M = 6 to 12 (known issues). One for every M with 8 MHz for M = 4 and 20 MHz for M = 6 to 12. Stable crossings are counted on the ideal-code S-curve R_E^2 - R_L^2 of the PCF of equation (41) for sine-BOC(M/2,1) at the recommended early-late spacing of 2/(5M) chip, kappa 0 to 0.5 in steps of 0.05, on a 1/2,400-chip grid, with lobes below 0.1% of its largest magnitude ignored | `make test` (`pcf_scurve`, `pcf_scurve_wide`, `pcf_mboc_cboc`, `pcf_mboc_tmboc`) |
-| Side-peak handover of sine-BOC(1,1) at +/-Ts, recommended settings, 64 handovers a level | no code lock without the flag off the main peak; at least 98% of channels end on the main peak | no unflagged lock off the main peak at any level in either build, and at 35 dB-Hz, where `lp_monitor_side_35` and `lp_monitor_side_35_novevl` gate it, none in 425 and 221 records taken more than 0.25 chip off; on the main peak 64 of 64 at 40 and 45 dB-Hz in both builds, 58 of 64 at 35 dB-Hz, and 6 of 64 at 35 dB-Hz without VE and VL (`lp_monitor_side_35_target`, `lp_monitor_side_35_novevl_target`, known issues) | `make test` (`lp_monitor_side*`) |
-| Dumps flagged on the main peak, sine-BOC(1,1), 64 channels over 600 dumps, after settling | at most 1% at 35 dB-Hz with no recovery and no channel idled, at most 0.5% at 40 and 45 dB-Hz | 0.435% at 35 dB-Hz with one recovery on a data channel after real slips (known issues); 0% at 40 and 45 dB-Hz; without VE and VL 0.228% at 40 and 0% at 45 dB-Hz, and at 35 dB-Hz lock is withheld below the C/N0 floor (known issues) | `make test` (`lp_monitor_main*`) |
-| False cycle slips from noise, 35 dB-Hz, 1 ms, 64,000 dumps a kind | at most 1 in 10,000 dumps | pilots: 0 (sine-BOC) and 1.6e-5 (BPSK-R); data: 7.8e-5 (sine-BOC) and 1.09e-4 (BPSK-R, known issues) | `make test` (`lp_slip_noise_35`) |
+| Side-peak handover of sine-BOC(1,1) at +/-Ts, recommended settings, 64 handovers a level | no code lock without the flag off the main peak; at least 98% of channels end on the main peak | no unflagged lock off the main peak at any level in either build, and at 35 dB-Hz, where `lp_monitor_side_35` and `lp_monitor_side_35_novevl` gate it, none in 484 and 223 records taken more than 0.25 chip off; on the main peak 64 of 64 at 40 and 45 dB-Hz in both builds, 51 of 64 at 35 dB-Hz, and 4 of 64 at 35 dB-Hz without VE and VL (`lp_monitor_side_35_target`, `lp_monitor_side_35_novevl_target`, known issues) | `make test` (`lp_monitor_side*`) |
+| Dumps flagged on the main peak, sine-BOC(1,1), 64 channels over 600 dumps, after settling | at most 1% at 35 dB-Hz with no recovery and no channel idled, at most 0.5% at 40 and 45 dB-Hz | 1.183% at 35 dB-Hz with three recoveries on two data channels after real slips (known issues); 0% at 40 and 45 dB-Hz; without VE and VL 0.124% at 40 and 0% at 45 dB-Hz, and at 35 dB-Hz lock is withheld below the C/N0 floor (known issues) | `make test` (`lp_monitor_main*`) |
+| False cycle slips from noise, 35 dB-Hz, 1 ms, 64,000 dumps a kind | at most 1 in 10,000 dumps | pilots: 0 (sine-BOC) and 1.6e-5 (BPSK-R); data: 1.09e-4 (7 in 64,000) for both sine-BOC and BPSK-R (known issues) | `make test` (`lp_slip_noise_35`) |
 | Carrier phase step of 0.3 cycle at 40 dB-Hz flagged in the record that covers it | every trial | pilots 64 of 64; data channels 59 of 64 for both BPSK-R and sine-BOC (known issues) | `make test` (`lp_slip_step_40`) |
 | C/N0 against the synthesized value, BPSK-R(1) and sine-BOC(1,1), 35 to 45 dB-Hz, 4 MHz and unfiltered | within 1 dB | -0.66 to +0.04 dB at the listed seeds | `make test` (`top_cn0_bpsk_filtered`, `top_cn0_bpsk_unfiltered`, `top_cn0_boc_filtered`, `top_cn0_boc_unfiltered`) |
-| Code lock reported by a channel without signal, at least 50 dumps | never | never, 24 channels over 53 or 54 dumps each | `make test` (`top_no_signal_filtered` and the C/N0 tests) |
-| Second-order DLL and third-order PLL at the top level, code error after lock | within 0.05 chip | 0.030 chip at worst, five modulations | `make test` (`top_loop_*`) |
-| Doppler ramp of 50 Hz/s with a slope step, 40 dB-Hz, 4 MHz | lock held, no slip, within 0.05 chip | held for BPSK-R(1) (0.011 chip, phase error -0.007 +/- 0.025 cycle), sine-BOC(1,1) (0.023 chip, 0.006 +/- 0.018 cycle), both time-scaled, BPSK-R(10) at 1 ms (0.027 chip, no slip flagged) and with 2 ms integrations (0.021 chip) | `make test` (`top_dyn_*`) |
-| MBOC tracked as sine-BOC(1,1), code error after lock | within 0.05 chip, no unflagged side peak | 0.023 chip (CBOC), 0.030 chip (TMBOC), no exception | `make test` (`top_mboc_cboc`, `top_mboc_tmboc`) |
+| Code lock reported by a channel without signal, at least 50 dumps | never | never, 6 channels over 53 or 54 dumps each | `make test` (`top_no_signal_filtered` and the C/N0 tests) |
+| Second-order DLL and third-order PLL at the top level, code error after lock | within 0.05 chip | 0.037 chip at worst, five modulations | `make test` (`top_loop_*`) |
+| Doppler ramp of 50 Hz/s with a slope step, 40 dB-Hz, 4 MHz | lock held, no slip, within 0.05 chip | held for BPSK-R(1) (0.011 chip, phase error -0.007 +/- 0.025 cycle), sine-BOC(1,1) (0.022 chip, 0.010 +/- 0.014 cycle), both time-scaled, BPSK-R(10) at 1 ms (0.027 chip, no slip flagged) and with 2 ms integrations (0.021 chip) | `make test` (`top_dyn_*`) |
+| MBOC tracked as sine-BOC(1,1), code error after lock | within 0.05 chip, no unflagged side peak | 0.021 chip (CBOC), 0.024 chip (TMBOC), no exception | `make test` (`top_mboc_cboc`, `top_mboc_tmboc`) |
 | Slow-corner timing at 2.604 ns, full size | no negative slack | WNS 0 ps, worst path +36.4 ps, +2 ps by the layout estimate | `make synth` |
 | Size, full build | | 565,897 cells (146,781 registers), 46 macros, 179,654.5 um^2 | `make synth` |
 | Cost of the two build options | | 61,718 cells, 12,588 registers, 8,355 um^2 (4.7%) | `make synth`, `make synth-noopt` |
@@ -260,26 +264,41 @@ Each line gives the issue and its reason.
   the bandwidths that meet it for each order.
 - The lock monitor misses some of its 35 dB-Hz targets after two design
   passes, each listed as known failing with its figure, and the specification's
-  recommended settings say so. On the main peak at 35 dB-Hz 0.435% of dumps
-  are flagged, but one data channel loses presence lock after real cycle slips
-  and starts a recovery (`lp_monitor_main_35_target`; the 400-dump run
-  `lp_monitor_main_35` without the target passes). A side-peak handover at
-  35 dB-Hz ends on the main peak on 58 of 64 channels against 98%
+  recommended settings say so. On the main peak at 35 dB-Hz 1.183% of dumps
+  are flagged against 1%, and two data channels lose presence lock after real
+  cycle slips and start three recoveries (`lp_monitor_main_35_target`; the
+  400-dump run `lp_monitor_main_35` without the target passes). A side-peak
+  handover at 35 dB-Hz ends on the main peak on 51 of 64 channels against 98%
   (`lp_monitor_side_35_target`). The same run without that target
   (`lp_monitor_side_35`) passes, with no unflagged lock off the peak.
 - The build without VE and VL has only the energy test, and below its C/N0
   floor of 38 dB-Hz it withholds code lock, so at 35 dB-Hz every dump is
   flagged and recoveries repeat until channels idle (`lp_monitor_main_35_novevl`,
-  and `lp_monitor_side_35_novevl_target` with 6 of 64 on the main peak). Its
+  and `lp_monitor_side_35_novevl_target` with 4 of 64 on the main peak). Its
   side-peak run without the target (`lp_monitor_side_35_novevl`) passes, with
   no unflagged lock off the peak. That build meets the targets at 40 and
   45 dB-Hz.
 - The averaged slip test flags every 0.3-cycle step on pilot channels but 59
   of 64 on data channels of both modulations (`lp_slip_step_40`): the static
   phase error of the Costas loops leaves the average of some steps just under
-  `SLIP_THR` 30, and 28 breaks the noise target. At 35 dB-Hz BPSK-R data
-  channels flag 1.09e-4 false slips against 1e-4 (`lp_slip_noise_35`); the
-  rule gives 7 to 11 in 100,000, so the result is marginal.
+  `SLIP_THR` 30, and 28 breaks the noise target. At 35 dB-Hz BPSK-R and
+  sine-BOC data channels each flag 1.09e-4 false slips against 1e-4
+  (`lp_slip_noise_35`); the rule gives 7 to 11 in 100,000, so the result is
+  marginal.
+- The noise of the statistical tests is drawn by the simulator, and another
+  build machine with the same simulator version drew other noise. There the
+  35 dB-Hz runs gave 0.435% flagged main-peak dumps with one recovery, 58 and
+  6 of 64 side-peak handovers ending on the main peak (default build and
+  without VE and VL), 7.8e-5 false slips on sine-BOC data channels, and
+  0.030 chip as the worst top-level loop error. Each known-failing entry names
+  the target misses seen on both machines. A third machine can miss another
+  target of these marginal runs, which then fails `make test`. The cause of
+  the difference was not found.
+- `top_integ_lower` starts channels at ecount 2 of 3 and lowers INTEG_EPOCHS
+  to 1 or 2 before the start block. Larger overshoots, a START that restarts a
+  running channel, and a COMMIT inside the start block's own slot have no test
+  of their own. The replica checker's assertion that ecount stays below
+  INTEG_EPOCHS from the first epoch boundary on runs in every test.
 - Code lock is reported only once the carrier loop has locked since code lock
   was gained, which withholds lock from a code loop drifting off the main peak
   with an unlocked carrier. At 35 dB-Hz this and the 32 settling dumps delay
