@@ -176,7 +176,7 @@ machine to another (known issues).
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
 | Mutants | 30, at most two waived | 50 rows, every one run on the final RTL: 46 killed, 3 proved equivalent, 1 waived (`m055`, known issues) | `make mutants` |
 | Tests, both blocks | all pass | 180 passed and 7 known failing, each with the failure its entry names; `lp_boc_side_peak`, listed for its end-on-peak miss in the coverage build, passed | `make test` |
-| Seed sweep of the monitor, recovery and lock tests of the loop processor on its final RTL (18 tests) | failures fixed or listed | 180 runs: 175 passed, 5 failed, each listed (known issues); the top-level dynamics and C/N0 tests were not swept | `make seeds N=10` (named tests) |
+| Seed sweep of the monitor, recovery and lock tests of the loop processor on its final RTL (18 tests) | failures fixed or listed | 180 runs on the earlier build machine: 175 passed, 5 failed, each listed (known issues); not run on the CI machine, and the top-level dynamics and C/N0 tests were not swept | `make seeds N=10` (named tests) |
 | Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
 | Line and branch coverage of the RTL, per unit and in total | 90% each | 98.5% of lines and 99.0% of branches in total on the final tree, loop processor 100% and lock monitor 99.4% of lines; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
 | CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants of both blocks) in a clean clone | passes, about half an hour | passed in 36 min 10 s of wall time on 8 cores, with an empty HOME, every step in one run | `.ci/run` |
@@ -293,7 +293,8 @@ Each line gives the issue and its reason.
   0.030 chip as the worst top-level loop error. Each known-failing entry names
   the target misses seen on both machines. A third machine can miss another
   target of these marginal runs, which then fails `make test`. The cause of
-  the difference was not found.
+  the difference was not found. Every seed sweep and derived-seed result in
+  this list was run on the earlier machine.
 - `top_integ_lower` starts channels at ecount 2 of 3 and lowers INTEG_EPOCHS
   to 1 or 2 before the start block. Larger overshoots, a START that restarts a
   running channel, and a COMMIT inside the start block's own slot have no test
