@@ -175,7 +175,7 @@ machine to another (known issues).
 | One-engine netlist in a top-level tracking test | passes | passed, 1,333,671 cycles with no output mismatch against the RTL | `make gate-test` |
 | Control outputs leaving reset from unknown values | known | all seven known from the first clock edge in reset | `make gate-reset` |
 | Mutants | 30, at most two waived | 50 rows, every one run on the final RTL: 46 killed, 3 proved equivalent, 1 waived (`m055`, known issues) | `make mutants` |
-| Tests, both blocks | all pass | 180 passed and 7 known failing, each with the failure its entry names; `lp_boc_side_peak`, listed for its end-on-peak miss in the coverage build, passed | `make test` |
+| Tests, both blocks | all pass | 180 passed and 7 known failing, each with the failure its entry names | `make test` |
 | Seed sweep of the monitor, recovery and lock tests of the loop processor on its final RTL (18 tests) | failures fixed or listed | 180 runs on the earlier build machine: 175 passed, 5 failed, each listed (known issues); not run on the CI machine, and the top-level dynamics and C/N0 tests were not swept | `make seeds N=10` (named tests) |
 | Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
 | Line and branch coverage of the RTL, per unit and in total | 90% each | 98.5% of lines and 99.0% of branches in total on the final tree, loop processor 100% and lock monitor 99.4% of lines; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
@@ -322,15 +322,16 @@ Each line gives the issue and its reason.
   monitor change.
 - `lp_boc_side_peak` hands 24 channels of M = 2, 4 and 6 over on side peaks
   at 50 dB-Hz, and every channel must end locked within half the PCF
-  half-width of the main peak (0.034 chip for M = 6). Each miss seen was on
-  an M = 6 channel, which relies on the watchdog alone. On the simulator the
-  test passes at its listed seed, and 9 of 100 derived seeds leave one
-  channel off that window or relocking after a late recovery
-  (`make seeds N=100 TEST_ARGS=lp_boc_side_peak`), so 2,415 of the 2,424
-  channels of these 101 runs ended locked on the main peak (99.6%). In the
-  coverage build at the listed seed two channels end locked 0.044 and
-  0.046 chip off. The test is listed as known failing for this miss alone,
-  and any other failure of it fails the run.
+  half-width of the main peak (0.034 chip for M = 6). It passes at its listed
+  seed on the CI machine, on the simulator and in the coverage build, so it
+  gates, and a channel that ends with code lock beyond the main peak fails it
+  as an unflagged side-peak lock. On the earlier build machine each miss seen
+  was on an M = 6 channel, which relies on the watchdog alone: 9 of 100
+  derived seeds left one channel off the end window or relocking after a late
+  recovery (`make seeds N=100 TEST_ARGS=lp_boc_side_peak`), so 2,415 of the
+  2,424 channels of these 101 runs ended locked on the main peak (99.6%), and
+  in the coverage build at the listed seed two channels ended locked 0.044
+  and 0.046 chip off.
 - Both pull-in runs give the wide coefficient set a third-order PLL
   (`PLL_K3` not 0) and no FLL assist, where the specification's Filters
   section advises a wide set with a second-order PLL and first-order FLL
