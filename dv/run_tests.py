@@ -114,6 +114,26 @@ def unknown_failure(lines, code, timed_out, pattern, normal_exits=SIM_EXITS):
     return None
 
 
+def verdict(lines, code, timed_out, pattern=None, normal_exits=SIM_EXITS, timeout_text="timeout"):
+    """Reasons a run failed (empty when it passed), and with the PATTERN of a
+    known-failing entry why a failure is not the listed one (None if it is)."""
+    reasons = []
+    if timed_out:
+        reasons.append(timeout_text)
+    elif code != 0:
+        reasons.append(f"exit {code}")
+    if not any(line.strip().startswith("TEST PASSED") for line in lines):
+        reasons.append("no TEST PASSED")
+    for word in BAD_WORDS:
+        if any(word in line for line in lines):
+            reasons.append(f"'{word}' in log")
+    unknown = None
+    if reasons and pattern is not None:
+        unknown = unknown_failure(lines, code, timed_out, pattern, normal_exits)
+        reasons.append("the listed failure" if unknown is None else f"not the listed failure: {unknown}")
+    return reasons, unknown
+
+
 def load_tests(path):
     tests, seen = [], set()
     for num, f in read_list(path, 4):
@@ -233,21 +253,8 @@ def run_one(name, args, sim, timeout, logdir, logname=None, pattern=None):
     with open(log, errors="replace") as f:
         f.seek(body_at)
         lines = f.read().splitlines()
-    reasons = []
-    if timed_out:
-        reasons.append(f"timeout after {timeout:g} s")
-    elif rc != 0:
-        reasons.append(f"exit {rc}")
-    if not any(line.strip().startswith("TEST PASSED") for line in lines):
-        reasons.append("no TEST PASSED")
-    for word in BAD_WORDS:
-        if any(word in line for line in lines):
-            reasons.append(f"'{word}' in log")
-    unknown = None
-    if reasons and pattern is not None:
-        exits = SCRIPT_EXITS if args[0].endswith(".py") else SIM_EXITS
-        unknown = unknown_failure(lines, rc, timed_out, pattern, exits)
-        reasons.append("the listed failure" if unknown is None else f"not the listed failure: {unknown}")
+    exits = SCRIPT_EXITS if args[0].endswith(".py") else SIM_EXITS
+    reasons, unknown = verdict(lines, rc, timed_out, pattern, exits, f"timeout after {timeout:g} s")
     with open(log, "a") as out:
         out.write(f"# runner: {'PASS' if not reasons else 'FAIL: ' + '; '.join(reasons)}"
                   f" ({secs:.1f} s)\n")

@@ -217,21 +217,7 @@ def test_verdict(logfile, code, pattern=None):
     """Reasons a test failed, by the rules of dv/run_tests.py, and with the PATTERN
     of a known-failing entry why a failure is not the listed one (None if it is)."""
     lines = logfile.read_text(errors="replace").splitlines()[1:]
-    reasons = []
-    if code is None:
-        reasons.append("timeout")
-    elif code != 0:
-        reasons.append(f"exit {code}")
-    if not any(line.strip().startswith("TEST PASSED") for line in lines):
-        reasons.append("no TEST PASSED")
-    for word in run_tests.BAD_WORDS:
-        if any(word in line for line in lines):
-            reasons.append(f"'{word}' in log")
-    unknown = None
-    if reasons and pattern is not None:
-        unknown = run_tests.unknown_failure(lines, code, code is None, pattern)
-        reasons.append("the listed failure" if unknown is None else f"not the listed failure: {unknown}")
-    return reasons, unknown
+    return run_tests.verdict(lines, code, code is None, pattern)
 
 
 # Coverage data
