@@ -196,29 +196,24 @@ module tb_eng_model_selftest;
         check("very late sec", rsec, 2);
       end
 
-      // Epoch count at or past integ_epochs wraps on the next epoch
-      for (int integ = 1; integ <= 2; integ++) begin
-        ch.cfg = make_cfg(0, 0, 4, 2, integ, 3, 64'h4000_0000);
-        ch.chip = 3;
-        ch.frac = 64'hC000_0000;
-        ch.echip = 1;
-        ch.ecount = 2;
-        ch.boundary = 0;
-        ch.advance();
-        check($sformatf("ecount 2 of %0d wraps", integ), ch.ecount, 0);
-        check($sformatf("ecount 2 of %0d sets boundary", integ), ch.boundary, 1);
+      // Epoch count steps below integ_epochs, and wraps at or past it
+      begin
+        int integ_of[3] = '{3, 2, 1};
+        int count_of[3] = '{1, 2, 2};
+        int next_of[3] = '{2, 0, 0};
+        foreach (integ_of[k]) begin
+          ch.cfg = make_cfg(0, 0, 4, 2, integ_of[k], 3, 64'h4000_0000);
+          ch.chip = 3;
+          ch.frac = 64'hC000_0000;
+          ch.echip = 1;
+          ch.ecount = count_of[k];
+          ch.boundary = 0;
+          ch.advance();
+          check($sformatf("ecount %0d of %0d steps to %0d", count_of[k], integ_of[k], next_of[k]), ch.ecount,
+                next_of[k]);
+          check($sformatf("ecount %0d of %0d boundary", count_of[k], integ_of[k]), ch.boundary, next_of[k] == 0);
+        end
       end
-
-      // Epoch count below integ_epochs steps on without a boundary
-      ch.cfg = make_cfg(0, 0, 4, 2, 3, 3, 64'h4000_0000);
-      ch.chip = 3;
-      ch.frac = 64'hC000_0000;
-      ch.echip = 1;
-      ch.ecount = 1;
-      ch.boundary = 0;
-      ch.advance();
-      check("ecount 1 of 3 steps", ch.ecount, 2);
-      check("ecount 1 of 3 sets no boundary", ch.boundary, 0);
     end
 
     // Code steps of -2 to +2 chips
