@@ -179,7 +179,7 @@ machine to another (known issues).
 | Seed sweep of the monitor, recovery and lock tests of the loop processor on its final RTL (18 tests) | failures fixed or listed | 180 runs on the earlier build machine: 175 passed, 5 failed, each listed (known issues); not run on the CI machine, and the top-level dynamics and C/N0 tests were not swept | `make seeds N=10` (named tests) |
 | Proofs | proved | 14 of 14, the held-record release bound checked to 32 cycles | `make formal` |
 | Line and branch coverage of the RTL, per unit and in total | 90% each | 98.5% of lines and 99.0% of branches in total on the final tree, loop processor 100% and lock monitor 99.4% of lines; 62 of 93 cover bins hit and 31 listed as holes | `make coverage` |
-| CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants of both blocks) in a clean clone | passes, about half an hour | passed in 25 min 2 s of wall time on the CI machine's 8 cores, with an empty HOME, every step in one run | `.ci/run` |
+| CI run (`.ci/run`: lint, elab, test, coverage, formal, mutants of both blocks) in a clean clone | passes, about half an hour | passed in 27 min 16 s of wall time on the CI machine's 8 cores, with an empty HOME, every step in one run | `.ci/run` |
 
 Both pull-in runs use the same loops, with 1 ms integrations, an early-late
 spacing of 0.2 chip and carrier aiding (`AID.SCALE` of 1/1540). The wide set
